@@ -1,0 +1,108 @@
+// =============================================================================
+// bvr_regs.v : APB4 register block, shadow and live copies
+// =============================================================================
+
+module bvr_regs #(
+    parameter integer RAILS = 1
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+
+    // APB4 slave
+    input  wire                  bvr_psel_i,
+    input  wire                  bvr_penable_i,
+    input  wire                  bvr_pwrite_i,
+    input  wire [11:0]           bvr_paddr_i,
+    input  wire [31:0]           bvr_pwdata_i,
+    input  wire [3:0]            bvr_pstrb_i,
+    input  wire [2:0]            bvr_pprot_i,
+    output wire [31:0]           bvr_prdata_o,
+    output wire                  bvr_pready_o,
+    output wire                  bvr_pslverr_o,
+    output wire                  bvr_irq_o,
+
+    // Status from the units
+    input  wire                  bvr_dpwm_period_i,
+    input  wire [RAILS*2-1:0]    bvr_seq_state_i,
+    input  wire [RAILS*3-1:0]    bvr_seq_nactive_i,
+    input  wire [RAILS*8-1:0]    bvr_seq_fault_i,
+    input  wire [RAILS-1:0]      bvr_seq_fault_evt_i,
+    input  wire [RAILS-1:0]      bvr_comp_commit_done_i,
+    input  wire [RAILS*14-1:0]   bvr_comp_duty_i,
+    input  wire [RAILS*13-1:0]   bvr_prot_irail_i,
+    input  wire [15:0]           bvr_prot_oc_cnt_i,
+    input  wire [95:0]           bvr_prot_shoot_cnt_i,
+    input  wire                  bvr_prot_oc_evt_i,
+    input  wire [5:0]            bvr_prot_shoot_i,
+    input  wire [47:0]           bvr_opt_dt_lh_i,
+    input  wire [47:0]           bvr_opt_dt_hl_i,
+    input  wire [47:0]           bvr_opt_floor_lh_i,
+    input  wire [47:0]           bvr_opt_floor_hl_i,
+    input  wire [RAILS*2-1:0]    bvr_opt_band_i,
+    input  wire [159:0]          bvr_fe_rej_cnt_i,
+    input  wire                  bvr_fe_rej_evt_i,
+
+    // Live configuration
+    output wire [RAILS-1:0]      bvr_regs_rail_en_o,
+    output wire [7:0]            bvr_regs_min_pulse_o,
+    output wire [7:0]            bvr_regs_err_adv_o,
+    output wire [7:0]            bvr_regs_iph_lead_o,
+    output wire [13:0]           bvr_regs_umin_o,
+    output wire [13:0]           bvr_regs_umax_o,
+    output wire [RAILS*96-1:0]   bvr_regs_coef_o,
+    output wire [RAILS*5-1:0]    bvr_regs_shift_o,
+    output wire [RAILS-1:0]      bvr_regs_commit_o,
+    output wire [9:0]            bvr_regs_oc_limit_o,
+    output wire [3:0]            bvr_regs_oc_persist_o,
+    output wire [7:0]            bvr_regs_ov_thr_o,
+    output wire [7:0]            bvr_regs_uv_thr_o,
+    output wire [7:0]            bvr_regs_uv_count_o,
+    output wire [3:0]            bvr_regs_share_shift_o,
+    output wire [9:0]            bvr_regs_trim_limit_o,
+    output wire [7:0]            bvr_regs_backoff_o,
+    output wire [7:0]            bvr_regs_err_min_o,
+    output wire [7:0]            bvr_regs_err_max_o,
+    output wire                  bvr_regs_err_med_o,
+    output wire [7:0]            bvr_regs_err_stuck_o,
+    output wire [7:0]            bvr_regs_err_stale_o,
+    output wire [15:0]           bvr_regs_err_frozen_o,
+    output wire [9:0]            bvr_regs_iph_min_o,
+    output wire [9:0]            bvr_regs_iph_max_o,
+    output wire                  bvr_regs_iph_med_o,
+    output wire [7:0]            bvr_regs_iph_stuck_o,
+    output wire [7:0]            bvr_regs_iph_stale_o,
+    output wire [11:0]           bvr_regs_vin_min_o,
+    output wire [11:0]           bvr_regs_vin_max_o,
+    output wire                  bvr_regs_vin_med_o,
+    output wire [7:0]            bvr_regs_vin_stuck_o,
+    output wire [7:0]            bvr_regs_vin_stale_o,
+    output wire [11:0]           bvr_regs_iin_min_o,
+    output wire [11:0]           bvr_regs_iin_max_o,
+    output wire                  bvr_regs_iin_med_o,
+    output wire [7:0]            bvr_regs_iin_stuck_o,
+    output wire [7:0]            bvr_regs_iin_stale_o,
+    output wire                  bvr_regs_cnt_clr_o,
+    output wire [RAILS*10-1:0]   bvr_regs_vset_o,
+    output wire [RAILS*8-1:0]    bvr_regs_slew_o,
+    output wire [RAILS*3-1:0]    bvr_regs_force_n_o,
+    output wire [RAILS-1:0]      bvr_regs_auto_shed_o,
+    output wire [RAILS*8-1:0]    bvr_regs_dwell_o,
+    output wire [RAILS*10-1:0]   bvr_regs_add_thr_o,
+    output wire [RAILS*10-1:0]   bvr_regs_shed_thr_o,
+    output wire [RAILS*8-1:0]    bvr_regs_err_band_o,
+    output wire [RAILS*8-1:0]    bvr_regs_fault_clr_o,
+    output wire [5:0]            bvr_regs_dt_wr_o,
+    output wire [47:0]           bvr_regs_dt_lh_o,
+    output wire [47:0]           bvr_regs_dt_hl_o,
+    output wire [5:0]            bvr_regs_floor_wr_o,
+    output wire [47:0]           bvr_regs_floor_lh_o,
+    output wire [47:0]           bvr_regs_floor_hl_o,
+    output wire [RAILS*64-1:0]   bvr_regs_table_o,
+    output wire [RAILS*39-1:0]   bvr_regs_band_thr_o,
+    output wire [RAILS*13-1:0]   bvr_regs_band_hyst_o
+);
+
+`include "bvr_defs.vh"
+`include "bvr_regmap.vh"
+
+endmodule
