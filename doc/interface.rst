@@ -487,3 +487,26 @@ L_LATCH                    tbd        Cycles from latch to nominal phase start
 Front-end latency          2          Port valid to scaled error valid
 Error-to-duty latency      tbd        Port valid to duty command register
 =========================  =========  =========================================
+
+13. Observation Points
+======================
+
+The nets of ``bvr_top`` listed below carry values that the ports do not show
+directly. Bound checkers and the reference model may read them. Their names and
+meanings are part of this specification.
+
+=========================  ========  ==========================================
+Net                        Width     Meaning
+=========================  ========  ==========================================
+bvr_dpwm_period            1         High in the period-boundary cycle
+bvr_dpwm_latch             6         High in the cycle a phase latches its inputs
+bvr_dpwm_start             6         High in the cycle of a phase's LS-off edge
+bvr_comp_duty              14R       Duty command register per rail
+bvr_comp_duty_vld          R         High in the cycle a new duty command is held
+bvr_prot_trim              60        Sharing trim per phase, signed ticks
+bvr_opt_dt_lh, _hl         48 each   Live dead-time commands, clamped
+bvr_opt_floor_lh, _hl      48 each   Live floor registers
+bvr_seq_state              2R        Rail state (section 8)
+bvr_seq_phase_on           6         Phase switching enables
+bvr_seq_nactive            3R        Active phase count per rail
+=========================  ========  ==========================================
