@@ -5,45 +5,113 @@
 module bvr_seq #(
     parameter integer RAILS = 1
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Enables and configuration
-    input  wire [RAILS-1:0]     bvr_sync_rail_en_i,
-    input  wire [RAILS-1:0]     bvr_regs_rail_en_i,
-    input  wire [RAILS*10-1:0]  bvr_regs_vset_i,
-    input  wire [RAILS*8-1:0]   bvr_regs_slew_i,
-    input  wire [RAILS*3-1:0]   bvr_regs_force_n_i,
-    input  wire [RAILS-1:0]     bvr_regs_auto_shed_i,
-    input  wire [RAILS*8-1:0]   bvr_regs_dwell_i,
-    input  wire [RAILS*10-1:0]  bvr_regs_add_thr_i,
-    input  wire [RAILS*10-1:0]  bvr_regs_shed_thr_i,
-    input  wire [RAILS*8-1:0]   bvr_regs_err_band_i,
-    input  wire [RAILS*8-1:0]   bvr_regs_fault_clr_i,
+    input wire [   RAILS-1:0] bvr_sync_rail_en_i,
+    input wire [   RAILS-1:0] bvr_regs_rail_en_i,
+    input wire [RAILS*10-1:0] bvr_regs_vset_i,
+    input wire [ RAILS*8-1:0] bvr_regs_slew_i,
+    input wire [ RAILS*3-1:0] bvr_regs_force_n_i,
+    input wire [   RAILS-1:0] bvr_regs_auto_shed_i,
+    input wire [ RAILS*8-1:0] bvr_regs_dwell_i,
+    input wire [RAILS*10-1:0] bvr_regs_add_thr_i,
+    input wire [RAILS*10-1:0] bvr_regs_shed_thr_i,
+    input wire [ RAILS*8-1:0] bvr_regs_err_band_i,
+    input wire [ RAILS*8-1:0] bvr_regs_fault_clr_i,
 
     // Measurements and fault events
-    input  wire [RAILS*13-1:0]  bvr_prot_irail_i,
-    input  wire                 bvr_prot_irail_vld_i,
-    input  wire [RAILS-1:0]     bvr_fe_err_vld_i,
-    input  wire [RAILS*8-1:0]   bvr_fe_verr_i,
-    input  wire [RAILS*4-1:0]   bvr_prot_fault_i,
-    input  wire [RAILS-1:0]     bvr_fe_err_stale_i,
-    input  wire [RAILS-1:0]     bvr_fe_err_frozen_i,
-    input  wire [RAILS-1:0]     bvr_opt_shoot_fault_i,
-    input  wire                 bvr_dpwm_period_i,
+    input wire [RAILS*13-1:0] bvr_prot_irail_i,
+    input wire                bvr_prot_irail_vld_i,
+    input wire [   RAILS-1:0] bvr_fe_err_vld_i,
+    input wire [ RAILS*8-1:0] bvr_fe_verr_i,
+    input wire [ RAILS*4-1:0] bvr_prot_fault_i,
+    input wire [   RAILS-1:0] bvr_fe_err_stale_i,
+    input wire [   RAILS-1:0] bvr_fe_err_frozen_i,
+    input wire [   RAILS-1:0] bvr_opt_shoot_fault_i,
+    input wire                bvr_dpwm_period_i,
 
     // Outputs
-    output wire [RAILS*2-1:0]   bvr_seq_state_o,
-    output wire [RAILS*10-1:0]  bvr_seq_vset_o,
-    output wire [5:0]           bvr_seq_phase_on_o,
-    output wire [RAILS*3-1:0]   bvr_seq_nactive_o,
-    output wire [RAILS-1:0]     bvr_seq_run_o,
-    output wire [RAILS-1:0]     bvr_seq_all_off_o,
-    output wire [RAILS-1:0]     bvr_seq_crowbar_o,
-    output wire [RAILS*8-1:0]   bvr_seq_fault_o,
-    output wire [RAILS-1:0]     bvr_seq_fault_evt_o
+    output wire [ RAILS*2-1:0] bvr_seq_state_o,
+    output wire [RAILS*10-1:0] bvr_seq_vset_o,
+    output wire [         5:0] bvr_seq_phase_on_o,
+    output wire [ RAILS*3-1:0] bvr_seq_nactive_o,
+    output wire [   RAILS-1:0] bvr_seq_run_o,
+    output wire [   RAILS-1:0] bvr_seq_all_off_o,
+    output wire [   RAILS-1:0] bvr_seq_crowbar_o,
+    output wire [ RAILS*8-1:0] bvr_seq_fault_o,
+    output wire [   RAILS-1:0] bvr_seq_fault_evt_o
 );
 
-`include "bvr_defs.vh"
+  // Shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bvr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Rails
+  // ---------------------------------------------------------------------------
+  genvar r;
+  generate
+    for (r = 0; r < RAILS; r = r + 1) begin : g_rail
+      localparam integer N_FULL = (RAILS == 1) ? BVR_PHASES : ((r == 0) ? 4 : 2);
+
+      wire [BVR_FAULTS-1:0] cause;
+
+      assign cause[BVR_FLT_OC]         = bvr_prot_fault_i[r*BVR_PFLT_W+BVR_PFLT_OC];
+      assign cause[BVR_FLT_OV]         = bvr_prot_fault_i[r*BVR_PFLT_W+BVR_PFLT_OV];
+      assign cause[BVR_FLT_UV]         = bvr_prot_fault_i[r*BVR_PFLT_W+BVR_PFLT_UV];
+      assign cause[BVR_FLT_STAGE]      = bvr_prot_fault_i[r*BVR_PFLT_W+BVR_PFLT_STAGE];
+      assign cause[BVR_FLT_ERR_STALE]  = bvr_fe_err_stale_i[r];
+      assign cause[BVR_FLT_ERR_FROZEN] = bvr_fe_err_frozen_i[r];
+      assign cause[BVR_FLT_SHOOT]      = bvr_opt_shoot_fault_i[r];
+      assign cause[BVR_FLT_RSVD]       = 1'b0;
+
+      bvr_seq_rail #(
+          .N_FULL(N_FULL)
+      ) u_rail (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .period_i   (bvr_dpwm_period_i),
+          .enable_i   (bvr_sync_rail_en_i[r] & bvr_regs_rail_en_i[r]),
+          .target_i   (bvr_regs_vset_i[r*BVR_VSET_W+:BVR_VSET_W]),
+          .slew_i     (bvr_regs_slew_i[r*8+:8]),
+          .force_n_i  (bvr_regs_force_n_i[r*BVR_NACT_W+:BVR_NACT_W]),
+          .auto_i     (bvr_regs_auto_shed_i[r]),
+          .dwell_i    (bvr_regs_dwell_i[r*8+:8]),
+          .add_thr_i  (bvr_regs_add_thr_i[r*10+:10]),
+          .shed_thr_i (bvr_regs_shed_thr_i[r*10+:10]),
+          .err_band_i (bvr_regs_err_band_i[r*8+:8]),
+          .fault_clr_i(bvr_regs_fault_clr_i[r*BVR_FAULTS+:BVR_FAULTS]),
+          .irail_i    (bvr_prot_irail_i[r*BVR_IRAIL_W+:BVR_IRAIL_W]),
+          .irail_vld_i(bvr_prot_irail_vld_i),
+          .err_vld_i  (bvr_fe_err_vld_i[r]),
+          .verr_i     (bvr_fe_verr_i[r*BVR_ERR_W+:BVR_ERR_W]),
+          .cause_i    (cause),
+          .state_o    (bvr_seq_state_o[r*2+:2]),
+          .vset_o     (bvr_seq_vset_o[r*BVR_VSET_W+:BVR_VSET_W]),
+          .nactive_o  (bvr_seq_nactive_o[r*BVR_NACT_W+:BVR_NACT_W]),
+          .run_o      (bvr_seq_run_o[r]),
+          .all_off_o  (bvr_seq_all_off_o[r]),
+          .crowbar_o  (bvr_seq_crowbar_o[r]),
+          .fault_o    (bvr_seq_fault_o[r*BVR_FAULTS+:BVR_FAULTS]),
+          .fault_evt_o(bvr_seq_fault_evt_o[r])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Phase enables, lowest-numbered phases of each rail
+  // ---------------------------------------------------------------------------
+  genvar p;
+  generate
+    for (p = 0; p < BVR_PHASES; p = p + 1) begin : g_phase
+      localparam integer RAIL = (RAILS > 1 && p >= 4) ? 1 : 0;
+      localparam [BVR_NACT_W-1:0] RANK = (RAIL == 1) ? p - 4 : p;
+
+      assign bvr_seq_phase_on_o[p] = bvr_seq_nactive_o[RAIL*BVR_NACT_W+:BVR_NACT_W] > RANK;
+    end
+  endgenerate
 
 endmodule

@@ -1,0 +1,373 @@
+// =============================================================================
+// seqopt_tests.svh : directed and random tests of the harness
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Soft start, slew in regulation, disable
+// ---------------------------------------------------------------------------
+task automatic test_seq_soft_start();
+  int ss_periods[RAILS];
+  bit in_regulate[RAILS];
+  int all_regulate;
+
+  for (int r = 0; r < RAILS; r++) begin
+    target[r] = 10'(12 + 5 * r);
+    slew[r] = 8'd3;
+    ss_periods[r] = 0;
+    in_regulate[r] = 0;
+  end
+  step(7);
+  sync_rail_en = '1;
+  regs_rail_en = '1;
+  step();
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state after enable", state_of(r), SOFT_START);
+    expect_eq("vset after enable", vset_of(r), 0);
+  end
+
+  // Count boundaries spent in soft start
+  all_regulate = 0;
+  for (int i = 0; i < 200 * PERIOD && all_regulate < RAILS; i++) begin
+    for (int r = 0; r < RAILS; r++) begin
+      if (state_of(r) == SOFT_START && period) ss_periods[r]++;
+      if (state_of(r) == REGULATE && !in_regulate[r]) begin
+        in_regulate[r] = 1;
+        all_regulate++;
+        expect_eq("boundaries in soft start", ss_periods[r], 3 * int'(target[r]));
+        expect_eq("vset at regulate", vset_of(r), int'(target[r]));
+      end
+      if (state_of(r) == SOFT_START && ss_periods[r] > 0 && !period)
+        expect_eq("soft-start count", nact_of(r), n_full(r));
+    end
+    step();
+  end
+  if (all_regulate != RAILS) fail("rails did not reach regulation");
+
+  // Lower the target by 2 mV
+  past_boundary();
+  for (int r = 0; r < RAILS; r++) target[r] = target[r] - 10'd2;
+  repeat (2) past_boundary();
+  for (int r = 0; r < RAILS; r++)
+    expect_eq("vset two boundaries on", vset_of(r), int'(target[r]) + 2);
+  past_boundary();
+  for (int r = 0; r < RAILS; r++) expect_eq("vset one slew on", vset_of(r), int'(target[r]) + 1);
+  repeat (3) past_boundary();
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("vset at new target", vset_of(r), int'(target[r]));
+    expect_eq("regulating count", nact_of(r), n_full(r));
+  end
+
+  // Disable: state at once, phases at the boundary
+  step(3);
+  regs_rail_en = '0;
+  step();
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state after disable", state_of(r), OFF);
+    expect_eq("vset after disable", vset_of(r), 0);
+    expect_eq("count before boundary", nact_of(r), n_full(r));
+  end
+  past_boundary();
+  for (int r = 0; r < RAILS; r++) expect_eq("count after disable", nact_of(r), 0);
+  expect_eq("phase enables after disable", int'(seq_phase_on), 0);
+
+  // Pin and register bit are both needed
+  sync_rail_en = '0;
+  regs_rail_en = '1;
+  step(5);
+  for (int r = 0; r < RAILS; r++) expect_eq("state with pin low", state_of(r), OFF);
+  sync_rail_en = '1;
+  step();
+  for (int r = 0; r < RAILS; r++) expect_eq("state with both high", state_of(r), SOFT_START);
+endtask
+
+// ---------------------------------------------------------------------------
+// Forced count, automatic shed and add, error band
+// ---------------------------------------------------------------------------
+task automatic test_seq_shed();
+  int last_shed[RAILS];
+  int want;
+
+  for (int r = 0; r < RAILS; r++) begin
+    target[r]   = 10'd3;
+    dwell[r]    = 8'd4;
+    add_thr[r]  = 10'd100;
+    shed_thr[r] = 10'd80;
+    irail[r]    = 13'sd10;
+  end
+  sync_rail_en = '1;
+  regs_rail_en = '1;
+  repeat (8) past_boundary();
+  for (int r = 0; r < RAILS; r++) expect_eq("state", state_of(r), REGULATE);
+
+  // Forced count, clamped to the rail
+  for (int r = 0; r < RAILS; r++) force_n[r] = 3'd1;
+  past_boundary();
+  for (int r = 0; r < RAILS; r++) expect_eq("forced 1", nact_of(r), 1);
+  for (int r = 0; r < RAILS; r++) force_n[r] = 3'd7;
+  past_boundary();
+  for (int r = 0; r < RAILS; r++) expect_eq("forced 7", nact_of(r), n_full(r));
+  for (int r = 0; r < RAILS; r++) force_n[r] = 3'd1;
+  past_boundary();
+  for (int r = 0; r < RAILS; r++) force_n[r] = 3'd0;
+  past_boundary();
+  for (int r = 0; r < RAILS; r++) expect_eq("manual full", nact_of(r), n_full(r));
+
+  // Light load sheds one phase per dwell
+  auto_shed = '1;
+  for (int r = 0; r < RAILS; r++) last_shed[r] = period_count;
+  for (int i = 0; i < 6 * 4 + 10; i++) begin
+    int count_was[RAILS];
+    for (int r = 0; r < RAILS; r++) count_was[r] = nact_of(r);
+    past_boundary();
+    for (int r = 0; r < RAILS; r++) begin
+      if (nact_of(r) != count_was[r]) begin
+        expect_eq("shed step", nact_of(r), count_was[r] - 1);
+        expect_eq("shed spacing", period_count - last_shed[r], 4);
+        last_shed[r] = period_count;
+      end
+    end
+  end
+  for (int r = 0; r < RAILS; r++) expect_eq("shed to one", nact_of(r), 1);
+
+  // Heavy load adds back while N times ADD_THR is below the current
+  for (int r = 0; r < RAILS; r++) irail[r] = 13'sd350;
+  repeat (120) past_boundary();
+  for (int r = 0; r < RAILS; r++) begin
+    want = (n_full(r) < 4) ? n_full(r) : 4;
+    expect_eq("added to", nact_of(r), want);
+  end
+
+  // Error outside the band restores every phase
+  step(3);
+  for (int r = 0; r < RAILS; r++) verr[r] = 8'hCE;
+  err_vld = '1;
+  step();
+  err_vld = '0;
+  past_boundary();
+  for (int r = 0; r < RAILS; r++) expect_eq("error band", nact_of(r), n_full(r));
+
+  // Inside the band the count is left alone
+  for (int r = 0; r < RAILS; r++) begin
+    verr[r] = 8'hF6;
+    force_n[r] = 3'd2;
+  end
+  past_boundary();
+  auto_shed = '0;
+  for (int r = 0; r < RAILS; r++) expect_eq("forced 2", nact_of(r), 2);
+endtask
+
+// ---------------------------------------------------------------------------
+// Fault latch, crowbar, clear and restart
+// ---------------------------------------------------------------------------
+task automatic test_seq_fault();
+  for (int r = 0; r < RAILS; r++) begin
+    target[r] = 10'd4;
+    sync_rail_en = '1;
+
+    // Off: only a stage fault is taken
+    pulse_cause(r, FLT_OC);
+    expect_eq("fault after OC in off", int'(fault_of(r)), 0);
+    expect_eq("event after OC in off", int'(seq_fault_evt[r]), 0);
+    pulse_cause(r, FLT_STAGE);
+    expect_eq("fault after stage in off", int'(fault_of(r)), 1 << FLT_STAGE);
+    expect_eq("state after stage in off", state_of(r), FAULT);
+    expect_eq("event after stage", int'(seq_fault_evt[r]), 1);
+    expect_eq("all-off after stage", int'(seq_all_off[r]), 1);
+    step();
+    expect_eq("event is a pulse", int'(seq_fault_evt[r]), 0);
+    clear_faults(r, 8'hFF);
+    expect_eq("state after clear in off", state_of(r), OFF);
+
+    // Overvoltage alone crowbars
+    regs_rail_en[r] = 1'b1;
+    step(2);
+    expect_eq("state after enable", state_of(r), SOFT_START);
+    past_boundary();
+    pulse_cause(r, FLT_OV);
+    expect_eq("state after OV", state_of(r), FAULT);
+    expect_eq("crowbar after OV", int'(seq_crowbar[r]), 1);
+    expect_eq("all-off after OV", int'(seq_all_off[r]), 0);
+    expect_eq("vset after OV", vset_of(r), 0);
+    past_boundary();
+    expect_eq("count in fault", nact_of(r), 0);
+
+    // In fault only a stage fault adds a cause
+    pulse_cause(r, FLT_UV);
+    expect_eq("fault after UV in fault", int'(fault_of(r)), 1 << FLT_OV);
+    pulse_cause(r, FLT_STAGE);
+    expect_eq("fault after stage in fault", int'(fault_of(r)), (1 << FLT_OV) | (1 << FLT_STAGE));
+    expect_eq("crowbar with stage", int'(seq_crowbar[r]), 0);
+    expect_eq("all-off with stage", int'(seq_all_off[r]), 1);
+
+    // An event wins over a clear in the same cycle
+    fault_clr[r] = 8'hFF;
+    prot_fault[r][3] = 1'b1;
+    step();
+    fault_clr[r]  = '0;
+    prot_fault[r] = '0;
+    expect_eq("fault after clear with event", int'(fault_of(r)), 1 << FLT_STAGE);
+    expect_eq("no event for a held cause", int'(seq_fault_evt[r]), 0);
+
+    // Partial clear keeps the fault
+    clear_faults(r, 8'h01);
+    expect_eq("state after partial clear", state_of(r), FAULT);
+    clear_faults(r, 8'h08);
+    expect_eq("state after full clear", state_of(r), OFF);
+    step();
+    expect_eq("restart", state_of(r), SOFT_START);
+
+    // Remaining causes while running
+    for (int c = FLT_OC; c <= FLT_ERR_FROZEN; c++) begin
+      if (c == FLT_OV || c == FLT_STAGE) continue;
+      step(5);
+      pulse_cause(r, c);
+      expect_eq($sformatf("fault for cause %0d", c), int'(fault_of(r)), 1 << c);
+      expect_eq($sformatf("all-off for cause %0d", c), int'(seq_all_off[r]), 1);
+      clear_faults(r, 8'(1 << c));
+      step();
+    end
+
+    regs_rail_en[r] = 1'b0;
+    step(2);
+    expect_eq("state at end", state_of(r), OFF);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Random traffic on the store against the model
+// ---------------------------------------------------------------------------
+task automatic test_dtopt_random();
+  int steps = 0;
+
+  for (int r = 0; r < RAILS; r++) begin
+    int base;
+    base      = $urandom_range(50, 200);
+    thr[r][1] = 13'(base);
+    thr[r][2] = 13'(base + $urandom_range(20, 250));
+    thr[r][3] = 13'(int'(thr[r][2]) + $urandom_range(20, 250));
+    hyst[r]   = 13'($urandom_range(0, 40));
+    for (int b = 0; b < 4; b++) table_val[r][b] = 16'($urandom());
+    irail[r] = 13'sd0;
+  end
+  check_store = 1'b1;
+
+  for (int i = 0; i < 4000 * PERIOD; i++) begin
+    step();
+    dt_wr    = '0;
+    floor_wr = '0;
+    shoot    = '0;
+
+    // Software writes land in the boundary cycle
+    if (period) begin
+      for (int p = 0; p < PHASES; p++) begin
+        if ($urandom_range(0, 7) == 0) begin
+          dt_wr[p] = 1'b1;
+          dt_lh[p] = 8'($urandom());
+          dt_hl[p] = 8'($urandom());
+        end
+        if ($urandom_range(0, 9) == 0) begin
+          floor_wr[p] = 1'b1;
+          floor_lh[p] = ($urandom_range(0, 2) == 0) ? 8'($urandom_range(190, 255)) :
+              8'($urandom_range(0, 120));
+          floor_hl[p] = ($urandom_range(0, 2) == 0) ? 8'($urandom_range(190, 255)) :
+              8'($urandom_range(0, 120));
+        end
+      end
+      if ($urandom_range(0, 31) == 0) backoff = 8'($urandom_range(0, 40));
+      if ($urandom_range(0, 63) == 0) begin
+        table_val[$urandom_range(0, RAILS-1)][$urandom_range(0, 3)] = 16'($urandom());
+      end
+      if ($urandom_range(0, 15) == 0) irail_slot = $urandom_range(0, PERIOD - 1);
+    end
+
+    for (int p = 0; p < PHASES; p++) if ($urandom_range(0, 149) == 0) shoot[p] = 1'b1;
+
+    for (int r = 0; r < RAILS; r++) begin
+      int next;
+      next = int'(irail[r]) + $urandom_range(0, 40) - 20;
+      if ($urandom_range(0, 199) == 0) next = $urandom_range(0, 900) - 50;
+      if (next < -100) next = -100;
+      if (next > 900) next = 900;
+      irail[r] = 13'(next);
+    end
+    steps++;
+  end
+  step(2);
+  check_store = 1'b0;
+  if (steps == 0) fail("no traffic");
+endtask
+
+// ---------------------------------------------------------------------------
+// Shoot-through up to the 205 ceiling
+// ---------------------------------------------------------------------------
+task automatic shoot_at(int p);
+  do step(); while (period);
+  shoot[p] = 1'b1;
+  step();
+  shoot[p] = 1'b0;
+  past_boundary();
+endtask
+
+task automatic test_dtopt_ceiling();
+  check_store = 1'b1;
+  for (int r = 0; r < RAILS; r++) target[r] = 10'd2;
+  sync_rail_en = '1;
+  regs_rail_en = '1;
+  repeat (6) past_boundary();
+
+  for (int r = 0; r < RAILS; r++) begin
+    int p;
+    p = (r == 0) ? 1 : 5;
+    expect_eq("state before shoot", state_of(r), REGULATE);
+
+    // From 205 with floor 0, the first event raises the floor to 205
+    shoot_at(p);
+    expect_eq("floor raised", int'(opt_floor_lh[p*8+:8]), DT_MAX);
+    expect_eq("no fault yet", int'(fault_of(r)), 0);
+
+    // The second event finds no room left, latched a cycle after the pulse
+    shoot_at(p);
+    step();
+    expect_eq("state after ceiling", state_of(r), FAULT);
+    expect_eq("shoot cause", int'(fault_of(r)), 1 << FLT_SHOOT);
+    expect_eq("all-off at ceiling", int'(seq_all_off[r]), 1);
+    clear_faults(r, 8'hFF);
+
+    // Software lowers the floors and the live value
+    to_boundary();
+    floor_wr[p] = 1'b1;
+    floor_lh[p] = 8'd0;
+    floor_hl[p] = 8'd0;
+    dt_wr[p]    = 1'b1;
+    dt_lh[p]    = 8'd100;
+    dt_hl[p]    = 8'd3;
+    step();
+    floor_wr[p] = 1'b0;
+    dt_wr[p]    = 1'b0;
+    expect_eq("written LH", int'(opt_dt_lh[p*8+:8]), 100);
+    expect_eq("written HL at hard floor", int'(opt_dt_hl[p*8+:8]), HARD_FLOOR);
+
+    // Back-off from a written value
+    shoot_at(p);
+    expect_eq("backed-off LH", int'(opt_dt_lh[p*8+:8]), 100 + int'(backoff));
+    expect_eq("raised LH floor", int'(opt_floor_lh[p*8+:8]), 100 + int'(backoff));
+
+    // A floor write of 230 saturates, and an event in the same boundary faults
+    repeat (8) past_boundary();
+    to_boundary();
+    floor_wr[p] = 1'b1;
+    floor_lh[p] = 8'd230;
+    floor_hl[p] = 8'd230;
+    shoot[p]    = 1'b1;
+    step();
+    floor_wr[p] = 1'b0;
+    shoot[p]    = 1'b0;
+    expect_eq("saturated floor", int'(opt_floor_hl[p*8+:8]), DT_MAX);
+    expect_eq("fault pulse", int'(opt_shoot_fault[r]), 1);
+    step();
+    expect_eq("shoot cause again", int'(fault_of(r)), 1 << FLT_SHOOT);
+    clear_faults(r, 8'hFF);
+  end
+  step(2);
+  check_store = 1'b0;
+endtask

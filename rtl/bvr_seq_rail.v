@@ -1,0 +1,262 @@
+// =============================================================================
+// bvr_seq_rail.v : state machine, set point and phase count of one rail
+// =============================================================================
+
+module bvr_seq_rail #(
+    parameter integer N_FULL = 6
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire period_i,
+
+    // Enable and configuration
+    input wire       enable_i,
+    input wire [9:0] target_i,
+    input wire [7:0] slew_i,
+    input wire [2:0] force_n_i,
+    input wire       auto_i,
+    input wire [7:0] dwell_i,
+    input wire [9:0] add_thr_i,
+    input wire [9:0] shed_thr_i,
+    input wire [7:0] err_band_i,
+    input wire [7:0] fault_clr_i,
+
+    // Measurements and fault causes
+    input wire [12:0] irail_i,
+    input wire        irail_vld_i,
+    input wire        err_vld_i,
+    input wire [ 7:0] verr_i,
+    input wire [ 7:0] cause_i,
+
+    output wire [1:0] state_o,
+    output wire [9:0] vset_o,
+    output wire [2:0] nactive_o,
+    output wire       run_o,
+    output wire       all_off_o,
+    output wire       crowbar_o,
+    output wire [7:0] fault_o,
+    output wire       fault_evt_o
+);
+
+  // Shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bvr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [BVR_NACT_W-1:0] NACT_FULL = N_FULL[BVR_NACT_W-1:0];
+  localparam [BVR_NACT_W-1:0] NACT_ONE = 1;
+  localparam [BVR_FAULTS-1:0] OV_ONLY = 1 << BVR_FLT_OV;
+  localparam [BVR_FAULTS-1:0] STAGE_BIT = 1 << BVR_FLT_STAGE;
+  localparam integer FILT_SHIFT = 4;
+  localparam integer ACC_W = BVR_IRAIL_W + FILT_SHIFT + 1;
+  localparam integer LIM_W = BVR_IRAIL_W + 1;
+
+  reg [1:0] state_q;
+  reg [1:0] state_d;
+  reg [BVR_FAULTS-1:0] fault_q;
+  reg fault_evt_q;
+  reg all_off_q;
+  reg crowbar_q;
+  reg [BVR_VSET_W-1:0] vset_q;
+  reg [7:0] slew_cnt_q;
+  reg [BVR_NACT_W-1:0] nact_q;
+  reg [BVR_NACT_W-1:0] nact_d;
+  reg [7:0] dwell_cnt_q;
+  reg [7:0] dwell_cnt_d;
+
+  wire running = (state_q == BVR_RAIL_SOFT_START) || (state_q == BVR_RAIL_REGULATE);
+
+  // ---------------------------------------------------------------------------
+  // Fault latch
+  // ---------------------------------------------------------------------------
+  // Only a stage fault is taken outside soft start and regulation, so an
+  // undervoltage behind an OV crowbar does not turn the crowbar into all-off.
+  wire [BVR_FAULTS-1:0] fault_set = cause_i & (running ? {BVR_FAULTS{1'b1}} : STAGE_BIT);
+  wire [BVR_FAULTS-1:0] fault_d = (fault_q & ~fault_clr_i) | fault_set;
+  wire fault_new = |(fault_set & ~fault_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_q     <= {BVR_FAULTS{1'b0}};
+      fault_evt_q <= 1'b0;
+      all_off_q   <= 1'b0;
+      crowbar_q   <= 1'b0;
+    end else begin
+      fault_q     <= fault_d;
+      fault_evt_q <= fault_new;
+      all_off_q   <= (|fault_d) && (fault_d != OV_ONLY);
+      crowbar_q   <= (fault_d == OV_ONLY);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rail state
+  // ---------------------------------------------------------------------------
+  always @(*) begin
+    state_d = state_q;
+    if (|fault_d) begin
+      state_d = BVR_RAIL_FAULT;
+    end else begin
+      case (state_q)
+        BVR_RAIL_OFF: begin
+          if (enable_i) state_d = BVR_RAIL_SOFT_START;
+        end
+        BVR_RAIL_SOFT_START: begin
+          if (!enable_i) state_d = BVR_RAIL_OFF;
+          else if (vset_q == target_i) state_d = BVR_RAIL_REGULATE;
+        end
+        BVR_RAIL_REGULATE: begin
+          if (!enable_i) state_d = BVR_RAIL_OFF;
+        end
+        default: state_d = BVR_RAIL_OFF;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= BVR_RAIL_OFF;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Set-point slew
+  // ---------------------------------------------------------------------------
+  wire [8:0] slew_next = {1'b0, slew_cnt_q} + 9'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vset_q     <= {BVR_VSET_W{1'b0}};
+      slew_cnt_q <= 8'd0;
+    end else if (!running || (state_d != state_q && state_d != BVR_RAIL_REGULATE)) begin
+      vset_q     <= {BVR_VSET_W{1'b0}};
+      slew_cnt_q <= 8'd0;
+    end else if (period_i) begin
+      if (vset_q == target_i) begin
+        slew_cnt_q <= 8'd0;
+      end else if (slew_next >= {1'b0, slew_i}) begin
+        slew_cnt_q <= 8'd0;
+        vset_q     <= (vset_q < target_i) ? vset_q + 1'b1 : vset_q - 1'b1;
+      end else begin
+        slew_cnt_q <= slew_next[7:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rail current filter
+  // ---------------------------------------------------------------------------
+  reg signed  [ACC_W-1:0] filt_acc_q;
+  wire signed [ACC_W-1:0] irail_ext = {{(FILT_SHIFT + 1) {irail_i[BVR_IRAIL_W-1]}}, irail_i};
+  wire signed [LIM_W-1:0] filtered = filt_acc_q[FILT_SHIFT+:LIM_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filt_acc_q <= {ACC_W{1'b0}};
+    end else if (irail_vld_i) begin
+      filt_acc_q <= filt_acc_q + irail_ext - (filt_acc_q >>> FILT_SHIFT);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shed and add limits
+  // ---------------------------------------------------------------------------
+  // N times a threshold as three shifted adds, registered a cycle ahead. The
+  // count and the thresholds only move at a boundary.
+  function automatic [LIM_W-1:0] times_n;
+    input [BVR_NACT_W-1:0] count;
+    input [9:0] threshold;
+    reg [LIM_W-1:0] base;
+    begin
+      base = {{(LIM_W - 10) {1'b0}}, threshold};
+      times_n = (count[0] ? base : {LIM_W{1'b0}}) +
+                (count[1] ? (base << 1) : {LIM_W{1'b0}}) +
+                (count[2] ? (base << 2) : {LIM_W{1'b0}});
+    end
+  endfunction
+
+  wire [BVR_NACT_W-1:0] nact_cur = (nact_q == {BVR_NACT_W{1'b0}}) ? NACT_FULL : nact_q;
+
+  reg  [     LIM_W-1:0] add_lim_q;
+  reg  [     LIM_W-1:0] shed_lim_q;
+  reg                   add_req_q;
+  reg                   shed_req_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_lim_q  <= {LIM_W{1'b0}};
+      shed_lim_q <= {LIM_W{1'b0}};
+      add_req_q  <= 1'b0;
+      shed_req_q <= 1'b0;
+    end else begin
+      add_lim_q  <= times_n(nact_cur, add_thr_i);
+      shed_lim_q <= times_n(nact_cur - NACT_ONE, shed_thr_i);
+      add_req_q  <= filtered > $signed(add_lim_q);
+      shed_req_q <= filtered < $signed(shed_lim_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error band watch, one flag per period
+  // ---------------------------------------------------------------------------
+  wire [8:0] verr_abs = verr_i[7] ? 9'd0 - {verr_i[7], verr_i} : {1'b0, verr_i};
+  wire       err_hit = err_vld_i && (verr_abs > {1'b0, err_band_i});
+  reg        err_out_q;
+  wire       err_out = err_out_q | err_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_out_q <= 1'b0;
+    end else begin
+      err_out_q <= period_i ? 1'b0 : err_out;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active phase count
+  // ---------------------------------------------------------------------------
+  wire [8:0] dwell_next = {1'b0, dwell_cnt_q} + 9'd1;
+
+  always @(*) begin
+    nact_d      = nact_cur;
+    dwell_cnt_d = 8'd0;
+    case (state_q)
+      BVR_RAIL_SOFT_START: nact_d = NACT_FULL;
+      BVR_RAIL_REGULATE: begin
+        if (force_n_i != {BVR_NACT_W{1'b0}}) begin
+          nact_d = (force_n_i > NACT_FULL) ? NACT_FULL : force_n_i;
+        end else if (!auto_i || err_out) begin
+          nact_d = NACT_FULL;
+        end else if (add_req_q && nact_cur < NACT_FULL) begin
+          nact_d = nact_cur + NACT_ONE;
+        end else if (shed_req_q && nact_cur > NACT_ONE) begin
+          if (dwell_next >= {1'b0, dwell_i}) nact_d = nact_cur - NACT_ONE;
+          else dwell_cnt_d = dwell_next[7:0];
+        end
+      end
+      default: nact_d = {BVR_NACT_W{1'b0}};
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nact_q      <= {BVR_NACT_W{1'b0}};
+      dwell_cnt_q <= 8'd0;
+    end else if (period_i) begin
+      nact_q      <= nact_d;
+      dwell_cnt_q <= dwell_cnt_d;
+    end
+  end
+
+  assign state_o     = state_q;
+  assign vset_o      = vset_q;
+  assign nactive_o   = nact_q;
+  assign run_o       = running;
+  assign all_off_o   = all_off_q;
+  assign crowbar_o   = crowbar_q;
+  assign fault_o     = fault_q;
+  assign fault_evt_o = fault_evt_q;
+
+endmodule
