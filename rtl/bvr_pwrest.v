@@ -1,0 +1,535 @@
+// =============================================================================
+// bvr_pwrest.v : input power estimator, A-B-B-A windows and flags
+// =============================================================================
+
+module bvr_pwrest #(
+    parameter integer RAILS = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // -------------------------------------------------------------------------
+    // Time base and input samples
+    // -------------------------------------------------------------------------
+    input wire        bvr_dpwm_period_i,
+    input wire        bvr_fe_vi_vld_i,
+    input wire [11:0] bvr_fe_vin_i,
+    input wire [11:0] bvr_fe_iin_i,
+    input wire [15:0] bvr_fe_win_rej_i,
+
+    // -------------------------------------------------------------------------
+    // Flag sources
+    // -------------------------------------------------------------------------
+    input wire [RAILS*13-1:0] bvr_prot_irail_i,
+    input wire                bvr_prot_irail_vld_i,
+    input wire [   RAILS-1:0] bvr_fe_err_vld_i,
+    input wire [ RAILS*8-1:0] bvr_fe_verr_i,
+    input wire [ RAILS*2-1:0] bvr_seq_state_i,
+    input wire [ RAILS*3-1:0] bvr_seq_nactive_i,
+    input wire [ RAILS*2-1:0] bvr_opt_band_i,
+    input wire [         5:0] bvr_prot_shoot_i,
+    input wire [         5:0] bvr_regs_dt_wr_i,
+    input wire [         5:0] bvr_regs_floor_wr_i,
+
+    // -------------------------------------------------------------------------
+    // Optimizer
+    // -------------------------------------------------------------------------
+    input wire bvr_opt_group_start_i,
+    input wire bvr_opt_group_abort_i,
+
+    // -------------------------------------------------------------------------
+    // Configuration
+    // -------------------------------------------------------------------------
+    input wire [        4:0] bvr_regs_pe_win_i,
+    input wire [        7:0] bvr_regs_pe_settle_i,
+    input wire [        3:0] bvr_regs_pe_var_shift_i,
+    input wire [        7:0] bvr_regs_pe_k_i,
+    input wire [       31:0] bvr_regs_pe_var_init_i,
+    input wire               bvr_regs_pe_var_load_i,
+    input wire [       15:0] bvr_regs_pe_rej_limit_i,
+    input wire [        9:0] bvr_regs_pe_load_delta_i,
+    input wire [RAILS*8-1:0] bvr_regs_err_band_i,
+
+    // -------------------------------------------------------------------------
+    // Schedule, flags and results
+    // -------------------------------------------------------------------------
+    output wire        bvr_pe_win_start_o,
+    output wire        bvr_pe_apply_b_o,
+    output wire        bvr_pe_apply_a_o,
+    output wire        bvr_pe_busy_o,
+    output wire        bvr_pe_flag_o,
+    output wire        bvr_pe_win_done_o,
+    output wire        bvr_pe_win_flag_o,
+    output wire        bvr_pe_verdict_vld_o,
+    output wire [ 1:0] bvr_pe_verdict_o,
+    output wire        bvr_pe_group_flag_o,
+    output wire [23:0] bvr_pe_dp_o,
+    output wire [23:0] bvr_pe_z_o,
+    output wire [45:0] bvr_pe_var_o
+);
+
+  `include "bvr_defs.vh"
+
+  // ---------------------------------------------------------------------------
+  // Widths, segments and windows
+  // ---------------------------------------------------------------------------
+  localparam integer PROD_W = BVR_VIN_W + BVR_IIN_W;
+  localparam integer SUM_W = PROD_W + 11;
+  localparam integer CNT_W = 10;
+  localparam integer BLK_W = 5;
+  localparam integer LOAD_W = 24;
+  localparam integer LIMIT_W = 21;
+  localparam integer BAND_W = 8;
+  localparam integer WINDOWS = 4;
+
+  localparam [1:0] SEQ_IDLE = 2'd0;
+  localparam [1:0] SEQ_MON = 2'd1;
+  localparam [1:0] SEQ_SETTLE = 2'd2;
+  localparam [1:0] SEQ_ACC = 2'd3;
+
+  localparam [1:0] WIN_A1 = 2'd0;
+  localparam [1:0] WIN_B1 = 2'd1;
+  localparam [1:0] WIN_B2 = 2'd2;
+  localparam [1:0] WIN_A2 = 2'd3;
+
+  // ===========================================================================
+  // Group control
+  // ===========================================================================
+  reg  [      1:0] seq_q;
+  reg  [      1:0] win_q;
+  reg  [CNT_W-1:0] count_q;
+  reg              pend_q;
+  reg              busy_q;
+  wire             abort;
+  wire             accept;
+  wire             win_end;
+  wire             settle_end;
+  wire             settle_zero;
+  wire             verdict_vld;
+
+  assign abort       = bvr_opt_group_abort_i & busy_q;
+  assign accept      = bvr_opt_group_start_i & ~busy_q;
+  assign win_end     = count_q >= {bvr_regs_pe_win_i, {BLK_W{1'b1}}};
+  assign settle_end  = {1'b0, count_q} + 1'b1 >= {3'b000, bvr_regs_pe_settle_i};
+  assign settle_zero = (bvr_regs_pe_settle_i == 8'd0);
+
+  // ---------------------------------------------------------------------------
+  // Segment decision at the period boundary
+  // ---------------------------------------------------------------------------
+  reg [      1:0] seq_d;
+  reg [      1:0] win_d;
+  reg [CNT_W-1:0] count_d;
+  reg             open;
+  reg             start_acc;
+  reg             close;
+  reg             apply_b;
+  reg             apply_a;
+  reg             group_begin;
+
+  always @(*) begin
+    seq_d       = seq_q;
+    win_d       = win_q;
+    count_d     = count_q;
+    open        = 1'b0;
+    start_acc   = 1'b0;
+    close       = 1'b0;
+    apply_b     = 1'b0;
+    apply_a     = 1'b0;
+    group_begin = 1'b0;
+    if (abort) begin
+      seq_d   = SEQ_IDLE;
+      count_d = {CNT_W{1'b0}};
+    end else if (bvr_dpwm_period_i) begin
+      count_d = count_q + 1'b1;
+      if (pend_q) begin
+        group_begin = 1'b1;
+        open        = 1'b1;
+        win_d       = WIN_A1;
+        count_d     = {CNT_W{1'b0}};
+        seq_d       = settle_zero ? SEQ_ACC : SEQ_SETTLE;
+        start_acc   = settle_zero;
+      end else begin
+        case (seq_q)
+          SEQ_IDLE: begin
+            seq_d     = SEQ_MON;
+            count_d   = {CNT_W{1'b0}};
+            open      = 1'b1;
+            start_acc = 1'b1;
+          end
+          SEQ_MON: begin
+            if (win_end) begin
+              close     = 1'b1;
+              count_d   = {CNT_W{1'b0}};
+              open      = 1'b1;
+              start_acc = 1'b1;
+            end
+          end
+          SEQ_SETTLE: begin
+            if (settle_end) begin
+              seq_d     = SEQ_ACC;
+              count_d   = {CNT_W{1'b0}};
+              start_acc = 1'b1;
+            end
+          end
+          default: begin
+            if (win_end) begin
+              close   = 1'b1;
+              count_d = {CNT_W{1'b0}};
+              open    = 1'b1;
+              if (win_q == WIN_A2) begin
+                seq_d     = SEQ_MON;
+                start_acc = 1'b1;
+              end else begin
+                win_d     = win_q + 1'b1;
+                apply_b   = (win_q == WIN_A1);
+                apply_a   = (win_q == WIN_B2);
+                seq_d     = settle_zero ? SEQ_ACC : SEQ_SETTLE;
+                start_acc = settle_zero;
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_q   <= SEQ_IDLE;
+      win_q   <= WIN_A1;
+      count_q <= {CNT_W{1'b0}};
+    end else begin
+      seq_q   <= seq_d;
+      win_q   <= win_d;
+      count_q <= count_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Start, pending and busy
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= 1'b0;
+      busy_q <= 1'b0;
+    end else if (abort) begin
+      pend_q <= 1'b0;
+      busy_q <= 1'b0;
+    end else if (accept) begin
+      pend_q <= 1'b1;
+      busy_q <= 1'b1;
+    end else begin
+      if (group_begin) pend_q <= 1'b0;
+      if (verdict_vld) busy_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Window flags
+  // ===========================================================================
+  reg [RAILS*2-1:0] state_q;
+  reg [RAILS*3-1:0] nactive_q;
+  reg [RAILS*2-1:0] band_q;
+  reg               hist_vld_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q    <= {RAILS * 2{1'b0}};
+      nactive_q  <= {RAILS * 3{1'b0}};
+      band_q     <= {RAILS * 2{1'b0}};
+      hist_vld_q <= 1'b0;
+    end else begin
+      state_q    <= bvr_seq_state_i;
+      nactive_q  <= bvr_seq_nactive_i;
+      band_q     <= bvr_opt_band_i;
+      hist_vld_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rail events
+  // ---------------------------------------------------------------------------
+  wire [RAILS-1:0] rail_evt;
+
+  genvar r;
+  generate
+    for (r = 0; r < RAILS; r = r + 1) begin : g_rail
+      wire [       1:0] state;
+      wire [BAND_W-1:0] verr;
+      wire [BAND_W-1:0] verr_neg;
+      wire [BAND_W-1:0] verr_mag;
+      wire              out_of_band;
+      wire              changed;
+
+      assign state = bvr_seq_state_i[2*r+:2];
+      assign verr = bvr_fe_verr_i[BAND_W*r+:BAND_W];
+      assign verr_neg = -verr;
+      assign verr_mag = verr[BAND_W-1] ? verr_neg : verr;
+      assign out_of_band = bvr_fe_err_vld_i[r] && (state == BVR_RAIL_REGULATE) &&
+          (verr_mag > bvr_regs_err_band_i[BAND_W*r+:BAND_W]);
+      assign changed     = hist_vld_q && ((state != state_q[2*r+:2]) ||
+          (bvr_seq_nactive_i[3*r+:3] != nactive_q[3*r+:3]) ||
+          (bvr_opt_band_i[2*r+:2] != band_q[2*r+:2]));
+
+      assign rail_evt[r] = out_of_band | changed | (state == BVR_RAIL_SOFT_START);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Sticky flag of the current window
+  // ---------------------------------------------------------------------------
+  // The reject count is checked only from the cycle after the window start,
+  // because the front end shows the old window's count in the start cycle.
+  reg  flag_q;
+  reg  rej_en_q;
+  wire events;
+  wire rej_over;
+  wire close_flag;
+
+  assign events = (|rail_evt) | (|bvr_prot_shoot_i) | (|bvr_regs_dt_wr_i) | (|bvr_regs_floor_wr_i);
+  assign rej_over = rej_en_q && (bvr_fe_win_rej_i > bvr_regs_pe_rej_limit_i);
+  assign close_flag = flag_q | rej_over;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_q   <= 1'b0;
+      rej_en_q <= 1'b0;
+    end else begin
+      rej_en_q <= (seq_d == SEQ_MON) || (seq_d == SEQ_ACC);
+      if (seq_d == SEQ_IDLE) flag_q <= 1'b0;
+      else if (open) flag_q <= events;
+      else flag_q <= flag_q | events | rej_over;
+    end
+  end
+
+  // ===========================================================================
+  // Load current per window
+  // ===========================================================================
+  reg  [      LIMIT_W-1:0] limit_q;
+  reg  [ RAILS*LOAD_W-1:0] load_acc_q;
+  reg  [ RAILS*LOAD_W-1:0] load_prev_q;
+  reg                      prev_ok_q;
+  wire                     load_now;
+  wire [          BLK_W:0] limit_blocks;
+  wire [LIMIT_W-BLK_W-1:0] limit_product;
+
+  assign load_now = bvr_prot_irail_vld_i && ((seq_d == SEQ_MON) || (seq_d == SEQ_ACC));
+
+  // Limit is the load delta times W
+  assign limit_blocks = {1'b0, bvr_regs_pe_win_i} + 1'b1;
+  assign limit_product = bvr_regs_pe_load_delta_i * limit_blocks;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= {LIMIT_W{1'b0}};
+    end else begin
+      limit_q <= {limit_product, {BLK_W{1'b0}}};
+    end
+  end
+
+  integer i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_acc_q  <= {RAILS * LOAD_W{1'b0}};
+      load_prev_q <= {RAILS * LOAD_W{1'b0}};
+      prev_ok_q   <= 1'b0;
+    end else begin
+      for (i = 0; i < RAILS; i = i + 1) begin
+        if (start_acc) begin
+          load_acc_q[i*LOAD_W+:LOAD_W] <= load_now ?
+              {{(LOAD_W - BVR_IRAIL_W) {bvr_prot_irail_i[i*BVR_IRAIL_W+BVR_IRAIL_W-1]}},
+               bvr_prot_irail_i[i*BVR_IRAIL_W+:BVR_IRAIL_W]} : {LOAD_W{1'b0}};
+        end else if (load_now) begin
+          load_acc_q[i*LOAD_W+:LOAD_W] <= load_acc_q[i*LOAD_W+:LOAD_W] +
+              {{(LOAD_W - BVR_IRAIL_W) {bvr_prot_irail_i[i*BVR_IRAIL_W+BVR_IRAIL_W-1]}},
+               bvr_prot_irail_i[i*BVR_IRAIL_W+:BVR_IRAIL_W]};
+        end
+      end
+      if (close) load_prev_q <= load_acc_q;
+      if (abort || group_begin) prev_ok_q <= 1'b0;
+      else if (close) prev_ok_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window close, three stages
+  // ---------------------------------------------------------------------------
+  reg                     c1_vld_q;
+  reg                     c1_group_q;
+  reg                     c1_last_q;
+  reg                     c1_flag_q;
+  reg                     c1_cmp_q;
+  reg  [RAILS*LOAD_W-1:0] c1_end_q;
+  reg  [RAILS*LOAD_W-1:0] c1_prev_q;
+  reg                     c2_vld_q;
+  reg                     c2_group_q;
+  reg                     c2_last_q;
+  reg                     c2_flag_q;
+  reg                     c2_cmp_q;
+  reg  [RAILS*LOAD_W-1:0] c2_diff_q;
+  reg                     done_q;
+  reg                     done_flag_q;
+  reg                     group_flag_q;
+  reg                     stat_start_q;
+  reg                     stat_flag_q;
+  reg  [       RAILS-1:0] over;
+  wire [      LOAD_W-1:0] limit_pos;
+  wire [      LOAD_W-1:0] limit_neg;
+
+  assign limit_pos = {{(LOAD_W - LIMIT_W) {1'b0}}, limit_q};
+  assign limit_neg = -limit_pos;
+
+  integer j;
+  always @(*) begin
+    for (j = 0; j < RAILS; j = j + 1) begin
+      over[j] = ($signed(c2_diff_q[j*LOAD_W+:LOAD_W]) > $signed(limit_pos)) ||
+          ($signed(c2_diff_q[j*LOAD_W+:LOAD_W]) < $signed(limit_neg));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c1_vld_q     <= 1'b0;
+      c1_group_q   <= 1'b0;
+      c1_last_q    <= 1'b0;
+      c1_flag_q    <= 1'b0;
+      c1_cmp_q     <= 1'b0;
+      c1_end_q     <= {RAILS * LOAD_W{1'b0}};
+      c1_prev_q    <= {RAILS * LOAD_W{1'b0}};
+      c2_vld_q     <= 1'b0;
+      c2_group_q   <= 1'b0;
+      c2_last_q    <= 1'b0;
+      c2_flag_q    <= 1'b0;
+      c2_cmp_q     <= 1'b0;
+      c2_diff_q    <= {RAILS * LOAD_W{1'b0}};
+      done_q       <= 1'b0;
+      done_flag_q  <= 1'b0;
+      group_flag_q <= 1'b0;
+      stat_start_q <= 1'b0;
+      stat_flag_q  <= 1'b0;
+    end else begin
+      // Stage 1: capture at the boundary
+      c1_vld_q <= close & ~abort;
+      if (close) begin
+        c1_group_q <= (seq_q == SEQ_ACC);
+        c1_last_q  <= (seq_q == SEQ_ACC) && (win_q == WIN_A2);
+        c1_flag_q  <= close_flag;
+        c1_cmp_q   <= prev_ok_q;
+        c1_end_q   <= load_acc_q;
+        c1_prev_q  <= load_prev_q;
+      end
+
+      // Stage 2: load differences
+      c2_vld_q <= c1_vld_q & ~abort;
+      if (c1_vld_q) begin
+        c2_group_q <= c1_group_q;
+        c2_last_q  <= c1_last_q;
+        c2_flag_q  <= c1_flag_q;
+        c2_cmp_q   <= c1_cmp_q;
+        for (i = 0; i < RAILS; i = i + 1) begin
+          c2_diff_q[i*LOAD_W+:LOAD_W] <= c1_end_q[i*LOAD_W+:LOAD_W] - c1_prev_q[i*LOAD_W+:LOAD_W];
+        end
+      end
+
+      // Stage 3: report the window, start the statistics after A2
+      done_q       <= c2_vld_q & ~abort;
+      stat_start_q <= c2_vld_q & c2_last_q & busy_q & ~abort;
+      if (c2_vld_q) begin
+        done_flag_q <= c2_flag_q | (c2_cmp_q & (|over));
+        stat_flag_q <= group_flag_q | c2_flag_q | (c2_cmp_q & (|over));
+      end
+      if (group_begin) group_flag_q <= 1'b0;
+      else if (c2_vld_q && c2_group_q)
+        group_flag_q <= group_flag_q | c2_flag_q | (c2_cmp_q & (|over));
+    end
+  end
+
+  // ===========================================================================
+  // Power accumulation
+  // ===========================================================================
+  reg                      vld_s1_q;
+  reg  [              1:0] win_s1_q;
+  reg  [    BVR_VIN_W-1:0] vin_s1_q;
+  reg  [    BVR_IIN_W-1:0] iin_s1_q;
+  reg                      vld_s2_q;
+  reg  [              1:0] win_s2_q;
+  reg  [       PROD_W-1:0] prod_s2_q;
+  reg  [WINDOWS*SUM_W-1:0] sum_q;
+  wire [        SUM_W-1:0] sum_sel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vld_s1_q  <= 1'b0;
+      win_s1_q  <= WIN_A1;
+      vin_s1_q  <= {BVR_VIN_W{1'b0}};
+      iin_s1_q  <= {BVR_IIN_W{1'b0}};
+      vld_s2_q  <= 1'b0;
+      win_s2_q  <= WIN_A1;
+      prod_s2_q <= {PROD_W{1'b0}};
+    end else begin
+      vld_s1_q <= bvr_fe_vi_vld_i && (seq_d == SEQ_ACC);
+      win_s1_q <= win_d;
+      vld_s2_q <= vld_s1_q;
+      win_s2_q <= win_s1_q;
+      if (bvr_fe_vi_vld_i) begin
+        vin_s1_q <= bvr_fe_vin_i;
+        iin_s1_q <= bvr_fe_iin_i;
+      end
+      if (vld_s1_q) prod_s2_q <= vin_s1_q * iin_s1_q;
+    end
+  end
+
+  assign sum_sel = sum_q[win_s2_q*SUM_W+:SUM_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q <= {WINDOWS * SUM_W{1'b0}};
+    end else if (group_begin) begin
+      sum_q <= {WINDOWS * SUM_W{1'b0}};
+    end else if (vld_s2_q) begin
+      sum_q[win_s2_q*SUM_W+:SUM_W] <= sum_sel + {{(SUM_W - PROD_W) {1'b0}}, prod_s2_q};
+    end
+  end
+
+  // ===========================================================================
+  // Statistics
+  // ===========================================================================
+  bvr_pwrest_stat #(
+      .SUM_W(SUM_W)
+  ) u_stat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (stat_start_q),
+      .flagged_i    (stat_flag_q),
+      .cancel_i     (abort),
+      .sum_a1_i     (sum_q[WIN_A1*SUM_W+:SUM_W]),
+      .sum_b1_i     (sum_q[WIN_B1*SUM_W+:SUM_W]),
+      .sum_b2_i     (sum_q[WIN_B2*SUM_W+:SUM_W]),
+      .sum_a2_i     (sum_q[WIN_A2*SUM_W+:SUM_W]),
+      .k_i          (bvr_regs_pe_k_i),
+      .var_shift_i  (bvr_regs_pe_var_shift_i),
+      .var_init_i   (bvr_regs_pe_var_init_i),
+      .var_load_i   (bvr_regs_pe_var_load_i),
+      .verdict_vld_o(verdict_vld),
+      .verdict_o    (bvr_pe_verdict_o),
+      .flagged_o    (bvr_pe_group_flag_o),
+      .dp_o         (bvr_pe_dp_o),
+      .z_o          (bvr_pe_z_o),
+      .var_o        (bvr_pe_var_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  // The boundary pulses are decoded in the period-boundary cycle itself, so
+  // the optimizer and the front end act on the same boundary.
+  assign bvr_pe_win_start_o   = start_acc;
+  assign bvr_pe_apply_b_o     = apply_b;
+  assign bvr_pe_apply_a_o     = apply_a;
+  assign bvr_pe_busy_o        = busy_q;
+  assign bvr_pe_flag_o        = flag_q;
+  assign bvr_pe_win_done_o    = done_q;
+  assign bvr_pe_win_flag_o    = done_flag_q;
+  assign bvr_pe_verdict_vld_o = verdict_vld;
+
+endmodule
