@@ -28,6 +28,26 @@ module bvr_dtopt #(
     input wire                bvr_prot_irail_vld_i,
     input wire [         5:0] bvr_prot_shoot_i,
     input wire [ RAILS*2-1:0] bvr_seq_state_i,
+    input wire [         5:0] bvr_seq_phase_on_i,
+
+    // Optimizer configuration
+    input wire        bvr_regs_opt_en_i,
+    input wire [15:0] bvr_regs_opt_settle_i,
+    input wire [ 7:0] bvr_regs_opt_step_i,
+    input wire [ 7:0] bvr_regs_opt_step_max_i,
+    input wire [ 7:0] bvr_regs_opt_conv_i,
+    input wire [ 4:0] bvr_regs_learn_sel_i,
+
+    // Estimator
+    input wire       bvr_pe_busy_i,
+    input wire       bvr_pe_apply_b_i,
+    input wire       bvr_pe_apply_a_i,
+    input wire       bvr_pe_flag_i,
+    input wire       bvr_pe_win_done_i,
+    input wire       bvr_pe_win_flag_i,
+    input wire       bvr_pe_verdict_vld_i,
+    input wire [1:0] bvr_pe_verdict_i,
+    input wire       bvr_pe_group_flag_i,
 
     // Outputs
     output wire [       47:0] bvr_opt_dt_lh_o,
@@ -35,7 +55,16 @@ module bvr_dtopt #(
     output wire [       47:0] bvr_opt_floor_lh_o,
     output wire [       47:0] bvr_opt_floor_hl_o,
     output wire [RAILS*2-1:0] bvr_opt_band_o,
-    output wire [  RAILS-1:0] bvr_opt_shoot_fault_o
+    output wire [  RAILS-1:0] bvr_opt_shoot_fault_o,
+
+    // Optimizer handshake and status
+    output wire             bvr_opt_group_start_o,
+    output wire             bvr_opt_group_abort_o,
+    output wire [RAILS-1:0] bvr_opt_converged_o,
+    output wire [     15:0] bvr_opt_decisions_o,
+    output wire [     17:0] bvr_opt_learn_o,
+    output wire [      4:0] bvr_opt_group_o,
+    output wire [      7:0] bvr_opt_step_o
 );
 
   // Shared constants, most of them unused here
@@ -90,16 +119,80 @@ module bvr_dtopt #(
   end
 
   // ---------------------------------------------------------------------------
+  // Optimizer
+  // ---------------------------------------------------------------------------
+  wire [BVR_EDGES*BVR_DT_W-1:0] live_all;
+  wire [BVR_EDGES*BVR_DT_W-1:0] floor_all;
+  wire [BVR_EDGES*BVR_DT_W-1:0] opt_val;
+  wire [         BVR_EDGES-1:0] opt_wr;
+  wire [         BVR_EDGES-1:0] learn_wr;
+  wire [         BVR_EDGES-1:0] opt_short;
+  // Group members and freeze are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         BVR_EDGES-1:0] opt_member;
+  wire                          opt_use_b;
+  wire                          opt_frozen;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bvr_dtopt_ctrl #(
+      .RAILS(RAILS)
+  ) u_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .period_i        (bvr_dpwm_period_i),
+      .enable_i        (bvr_regs_opt_en_i),
+      .settle_i        (bvr_regs_opt_settle_i),
+      .step_start_i    (bvr_regs_opt_step_i),
+      .step_max_i      (bvr_regs_opt_step_max_i),
+      .conv_count_i    (bvr_regs_opt_conv_i),
+      .rail_state_i    (bvr_seq_state_i),
+      .phase_on_i      (bvr_seq_phase_on_i),
+      .band_load_i     (band_load),
+      .live_i          (live_all),
+      .floor_i         (floor_all),
+      .sw_dt_wr_i      (bvr_regs_dt_wr_i),
+      .shoot_i         (shoot_now),
+      .pe_busy_i       (bvr_pe_busy_i),
+      .pe_apply_b_i    (bvr_pe_apply_b_i),
+      .pe_apply_a_i    (bvr_pe_apply_a_i),
+      .pe_flag_i       (bvr_pe_flag_i),
+      .pe_win_done_i   (bvr_pe_win_done_i),
+      .pe_win_flag_i   (bvr_pe_win_flag_i),
+      .pe_verdict_vld_i(bvr_pe_verdict_vld_i),
+      .pe_verdict_i    (bvr_pe_verdict_i),
+      .pe_group_flag_i (bvr_pe_group_flag_i),
+      .opt_wr_o        (opt_wr),
+      .opt_val_o       (opt_val),
+      .learn_wr_o      (learn_wr),
+      .short_o         (opt_short),
+      .member_o        (opt_member),
+      .use_b_o         (opt_use_b),
+      .frozen_o        (opt_frozen),
+      .group_start_o   (bvr_opt_group_start_o),
+      .group_abort_o   (bvr_opt_group_abort_o),
+      .converged_o     (bvr_opt_converged_o),
+      .decisions_o     (bvr_opt_decisions_o),
+      .group_o         (bvr_opt_group_o),
+      .step_o          (bvr_opt_step_o)
+  );
+
+  // ---------------------------------------------------------------------------
   // Edges, two per phase
   // ---------------------------------------------------------------------------
   wire [BVR_PHASES-1:0] floor_full_lh;
   wire [BVR_PHASES-1:0] floor_full_hl;
   wire [BVR_PHASES-1:0] shoot_stuck;
+  wire [BVR_PHASES*4*BVR_DT_W-1:0] learned_lh;
+  wire [BVR_PHASES*4*BVR_DT_W-1:0] learned_hl;
+  wire [BVR_PHASES*4-1:0] learned_vld_lh;
+  wire [BVR_PHASES*4-1:0] learned_vld_hl;
 
   genvar p;
   generate
     for (p = 0; p < BVR_PHASES; p = p + 1) begin : g_phase
       localparam integer RAIL = (RAILS > 1 && p >= 4) ? 1 : 0;
+      localparam integer LH = 2 * p;
+      localparam integer HL = 2 * p + 1;
 
       wire [RAIL_TABLE_W-1:0] rail_table = bvr_regs_table_i[RAIL*RAIL_TABLE_W+:RAIL_TABLE_W];
       reg  [     TABLE_W-1:0] entry;
@@ -113,23 +206,35 @@ module bvr_dtopt #(
         endcase
       end
 
+      // Back off the edges the group moved shorter, or both when it moved none
+      wire short_any = opt_short[LH] | opt_short[HL];
+      wire backoff_lh = shoot_now[p] & (~short_any | opt_short[LH]);
+      wire backoff_hl = shoot_now[p] & (~short_any | opt_short[HL]);
+
       bvr_dtopt_edge #(
           .DT_W(BVR_DT_W)
       ) u_edge_lh (
           .clk          (clk),
           .rst_n        (rst_n),
           .update_i     (bvr_dpwm_period_i),
+          .opt_wr_i     (opt_wr[LH]),
+          .opt_val_i    (opt_val[LH*BVR_DT_W+:BVR_DT_W]),
           .band_load_i  (band_load[RAIL]),
+          .band_next_i  (band_next[RAIL*2+:2]),
           .table_i      (entry[BVR_DT_W-1:0]),
           .sw_dt_wr_i   (bvr_regs_dt_wr_i[p]),
           .sw_dt_i      (bvr_regs_dt_lh_i[p*BVR_DT_W+:BVR_DT_W]),
           .sw_floor_wr_i(bvr_regs_floor_wr_i[p]),
           .sw_floor_i   (bvr_regs_floor_lh_i[p*BVR_DT_W+:BVR_DT_W]),
-          .shoot_i      (shoot_now[p]),
+          .shoot_i      (backoff_lh),
           .backoff_i    (bvr_regs_backoff_i),
-          .live_o       (bvr_opt_dt_lh_o[p*BVR_DT_W+:BVR_DT_W]),
-          .floor_o      (bvr_opt_floor_lh_o[p*BVR_DT_W+:BVR_DT_W]),
-          .floor_full_o (floor_full_lh[p])
+          .learn_wr_i   (learn_wr[LH]),
+          .band_i       (band[RAIL*2+:2]),
+          .live_o       (live_all[LH*BVR_DT_W+:BVR_DT_W]),
+          .floor_o      (floor_all[LH*BVR_DT_W+:BVR_DT_W]),
+          .floor_full_o (floor_full_lh[p]),
+          .learned_o    (learned_lh[p*4*BVR_DT_W+:4*BVR_DT_W]),
+          .learned_vld_o(learned_vld_lh[p*4+:4])
       );
 
       bvr_dtopt_edge #(
@@ -138,20 +243,34 @@ module bvr_dtopt #(
           .clk          (clk),
           .rst_n        (rst_n),
           .update_i     (bvr_dpwm_period_i),
+          .opt_wr_i     (opt_wr[HL]),
+          .opt_val_i    (opt_val[HL*BVR_DT_W+:BVR_DT_W]),
           .band_load_i  (band_load[RAIL]),
+          .band_next_i  (band_next[RAIL*2+:2]),
           .table_i      (entry[TABLE_W-1:BVR_DT_W]),
           .sw_dt_wr_i   (bvr_regs_dt_wr_i[p]),
           .sw_dt_i      (bvr_regs_dt_hl_i[p*BVR_DT_W+:BVR_DT_W]),
           .sw_floor_wr_i(bvr_regs_floor_wr_i[p]),
           .sw_floor_i   (bvr_regs_floor_hl_i[p*BVR_DT_W+:BVR_DT_W]),
-          .shoot_i      (shoot_now[p]),
+          .shoot_i      (backoff_hl),
           .backoff_i    (bvr_regs_backoff_i),
-          .live_o       (bvr_opt_dt_hl_o[p*BVR_DT_W+:BVR_DT_W]),
-          .floor_o      (bvr_opt_floor_hl_o[p*BVR_DT_W+:BVR_DT_W]),
-          .floor_full_o (floor_full_hl[p])
+          .learn_wr_i   (learn_wr[HL]),
+          .band_i       (band[RAIL*2+:2]),
+          .live_o       (live_all[HL*BVR_DT_W+:BVR_DT_W]),
+          .floor_o      (floor_all[HL*BVR_DT_W+:BVR_DT_W]),
+          .floor_full_o (floor_full_hl[p]),
+          .learned_o    (learned_hl[p*4*BVR_DT_W+:4*BVR_DT_W]),
+          .learned_vld_o(learned_vld_hl[p*4+:4])
       );
 
-      assign shoot_stuck[p] = shoot_now[p] & floor_full_lh[p] & floor_full_hl[p];
+      assign bvr_opt_dt_lh_o[p*BVR_DT_W+:BVR_DT_W] = live_all[LH*BVR_DT_W+:BVR_DT_W];
+      assign bvr_opt_dt_hl_o[p*BVR_DT_W+:BVR_DT_W] = live_all[HL*BVR_DT_W+:BVR_DT_W];
+      assign bvr_opt_floor_lh_o[p*BVR_DT_W+:BVR_DT_W] = floor_all[LH*BVR_DT_W+:BVR_DT_W];
+      assign bvr_opt_floor_hl_o[p*BVR_DT_W+:BVR_DT_W] = floor_all[HL*BVR_DT_W+:BVR_DT_W];
+
+      // Every edge to be backed off already sits at the ceiling
+      assign shoot_stuck[p] = shoot_now[p] & (~backoff_lh | floor_full_lh[p]) &
+          (~backoff_hl | floor_full_hl[p]);
     end
   endgenerate
 
@@ -179,12 +298,45 @@ module bvr_dtopt #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Learned optimum readback
+  // ---------------------------------------------------------------------------
+  // Select is {band, phase}; phases 6 and 7 read as zero.
+  wire    [         1:0] learn_band = bvr_regs_learn_sel_i[4:3];
+  wire    [         2:0] learn_phase = bvr_regs_learn_sel_i[2:0];
+  reg     [        17:0] learn_q;
+  reg     [BVR_DT_W-1:0] learn_lh;
+  reg     [BVR_DT_W-1:0] learn_hl;
+  reg                    learn_vld_lh;
+  reg                    learn_vld_hl;
+
+  integer                phase_index;
+
+  always @(*) begin
+    learn_lh     = {BVR_DT_W{1'b0}};
+    learn_hl     = {BVR_DT_W{1'b0}};
+    learn_vld_lh = 1'b0;
+    learn_vld_hl = 1'b0;
+    for (phase_index = 0; phase_index < BVR_PHASES; phase_index = phase_index + 1) begin
+      if (learn_phase == phase_index[2:0]) begin
+        learn_lh     = learned_lh[(phase_index*4+{30'd0, learn_band})*BVR_DT_W+:BVR_DT_W];
+        learn_hl     = learned_hl[(phase_index*4+{30'd0, learn_band})*BVR_DT_W+:BVR_DT_W];
+        learn_vld_lh = learned_vld_lh[phase_index*4+{30'd0, learn_band}];
+        learn_vld_hl = learned_vld_hl[phase_index*4+{30'd0, learn_band}];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      learn_q <= 18'd0;
+    end else begin
+      learn_q <= {learn_vld_hl, learn_vld_lh, learn_hl, learn_lh};
+    end
+  end
+
   assign bvr_opt_band_o        = band;
   assign bvr_opt_shoot_fault_o = shoot_fault_q;
-
-  // The store does not depend on rail state.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_state = |bvr_seq_state_i;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign bvr_opt_learn_o       = learn_q;
 
 endmodule

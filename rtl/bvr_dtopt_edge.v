@@ -1,5 +1,5 @@
 // =============================================================================
-// bvr_dtopt_edge.v : live dead time and floor of one edge
+// bvr_dtopt_edge.v : live dead time, floor and learned optima of one edge
 // =============================================================================
 
 module bvr_dtopt_edge #(
@@ -10,7 +10,10 @@ module bvr_dtopt_edge #(
     input wire update_i,
 
     // Loads, in order of precedence at one boundary
+    input wire            opt_wr_i,
+    input wire [DT_W-1:0] opt_val_i,
     input wire            band_load_i,
+    input wire [     1:0] band_next_i,
     input wire [DT_W-1:0] table_i,
     input wire            sw_dt_wr_i,
     input wire [DT_W-1:0] sw_dt_i,
@@ -19,9 +22,15 @@ module bvr_dtopt_edge #(
     input wire            shoot_i,
     input wire [DT_W-1:0] backoff_i,
 
-    output wire [DT_W-1:0] live_o,
-    output wire [DT_W-1:0] floor_o,
-    output wire            floor_full_o
+    // Learned optimum of the band in use
+    input wire       learn_wr_i,
+    input wire [1:0] band_i,
+
+    output wire [  DT_W-1:0] live_o,
+    output wire [  DT_W-1:0] floor_o,
+    output wire              floor_full_o,
+    output wire [4*DT_W-1:0] learned_o,
+    output wire [       3:0] learned_vld_o
 );
 
   // Shared constants, most of them unused here
@@ -63,12 +72,18 @@ module bvr_dtopt_edge #(
   // ---------------------------------------------------------------------------
   reg [DT_W-1:0] live_q;
   reg [DT_W-1:0] floor_q;
+  reg [DT_W-1:0] learned_q[0:3];
+  reg [3:0] learned_vld_q;
 
   // ---------------------------------------------------------------------------
   // Ordered update chain
   // ---------------------------------------------------------------------------
-  // Table or software load
-  wire [DT_W-1:0] live_load = sw_dt_wr_i ? sw_dt_i : (band_load_i ? table_i : live_q);
+  // Optimizer move, lowest precedence
+  wire [DT_W-1:0] live_opt = opt_wr_i ? opt_val_i : live_q;
+
+  // Band load from the learned optimum or the table, then software load
+  wire [DT_W-1:0] band_val = learned_vld_q[band_next_i] ? learned_q[band_next_i] : table_i;
+  wire [DT_W-1:0] live_load = sw_dt_wr_i ? sw_dt_i : (band_load_i ? band_val : live_opt);
 
   // Software floor write. Loads are clamped to the floor that stands after it,
   // so one update can lower a floor and write a value below the old one.
@@ -93,8 +108,27 @@ module bvr_dtopt_edge #(
     end
   end
 
-  assign live_o       = live_q;
-  assign floor_o      = floor_q;
-  assign floor_full_o = (floor_sw == DT_MAX);
+  // ---------------------------------------------------------------------------
+  // Learned optima
+  // ---------------------------------------------------------------------------
+  // An accepted value is stored as the optimizer stage left it, clamped, and
+  // before any band load of the same boundary replaces the live value.
+  integer band;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (band = 0; band < 4; band = band + 1) learned_q[band] <= BVR_RST_DT;
+      learned_vld_q <= 4'd0;
+    end else if (update_i && learn_wr_i) begin
+      learned_q[band_i]     <= clamp_dt(opt_val_i, floor_sw);
+      learned_vld_q[band_i] <= 1'b1;
+    end
+  end
+
+  assign live_o        = live_q;
+  assign floor_o       = floor_q;
+  assign floor_full_o  = (floor_sw == DT_MAX);
+  assign learned_o     = {learned_q[3], learned_q[2], learned_q[1], learned_q[0]};
+  assign learned_vld_o = learned_vld_q;
 
 endmodule

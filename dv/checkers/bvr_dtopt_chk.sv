@@ -1,5 +1,5 @@
 // =============================================================================
-// bvr_dtopt_chk.sv : dead-time store invariants
+// bvr_dtopt_chk.sv : dead-time store and optimizer invariants
 // =============================================================================
 
 module bvr_dtopt_chk #(
@@ -15,11 +15,25 @@ module bvr_dtopt_chk #(
     input logic [       47:0] bvr_opt_floor_lh_o,
     input logic [       47:0] bvr_opt_floor_hl_o,
     input logic [RAILS*2-1:0] bvr_opt_band_o,
-    input logic [  RAILS-1:0] bvr_opt_shoot_fault_o
+    input logic [  RAILS-1:0] bvr_opt_shoot_fault_o,
+
+    // Optimizer
+    input logic        bvr_pe_verdict_vld_i,
+    input logic        bvr_pe_group_flag_i,
+    input logic        bvr_opt_group_start_o,
+    input logic        bvr_opt_group_abort_o,
+    input logic [11:0] opt_wr,
+    input logic [11:0] opt_member,
+    input logic [11:0] learn_wr,
+    input logic        opt_use_b,
+    input logic        opt_frozen
 );
 
   localparam logic [7:0] DT_MAX = 8'd205;
   localparam logic [7:0] HARD_FLOOR = 8'd10;
+  localparam logic [11:0] LH_EDGES = 12'b0101_0101_0101;
+  localparam logic [11:0] HL_EDGES = 12'b1010_1010_1010;
+  localparam logic [11:0] RAIL1_EDGES = (RAILS > 1) ? 12'hF00 : 12'h000;
 
   // ---------------------------------------------------------------------------
   // Boundary timing
@@ -40,6 +54,9 @@ module bvr_dtopt_chk #(
       bvr_dpwm_period_i
   ));
 
+  a_opt_wr_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) (|opt_wr) |-> bvr_dpwm_period_i);
+
   // ---------------------------------------------------------------------------
   // History
   // ---------------------------------------------------------------------------
@@ -48,12 +65,65 @@ module bvr_dtopt_chk #(
   logic [47:0] floor_lh_q;
   logic [47:0] floor_hl_q;
   logic [ 5:0] floor_wr_q;
+  logic [11:0] group_edges_q;
+  logic        in_flight_q;
+  logic        flagged_q;
 
   always_ff @(posedge clk) begin
     floor_lh_q <= bvr_opt_floor_lh_o;
     floor_hl_q <= bvr_opt_floor_hl_o;
     floor_wr_q <= bvr_regs_floor_wr_i;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_edges_q <= '0;
+      in_flight_q   <= 1'b0;
+      flagged_q     <= 1'b0;
+    end else begin
+      if (bvr_opt_group_start_o) begin
+        group_edges_q <= opt_member;
+        in_flight_q   <= 1'b1;
+        flagged_q     <= 1'b0;
+      end else if (bvr_opt_group_abort_o) begin
+        in_flight_q <= 1'b0;
+      end else if (bvr_pe_verdict_vld_i && in_flight_q) begin
+        in_flight_q <= 1'b0;
+        flagged_q   <= bvr_pe_group_flag_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // One edge group per decision
+  // ---------------------------------------------------------------------------
+  a_one_group_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) bvr_opt_group_start_o |-> !in_flight_q);
+
+  a_group_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) bvr_opt_group_start_o |->
+      ($onehot(opt_member) || ((opt_member & LH_EDGES) == '0) || ((opt_member & HL_EDGES) == '0))
+      && ((opt_member & RAIL1_EDGES) == '0 || (opt_member & ~RAIL1_EDGES) == '0)
+      && opt_member != '0);
+
+  a_moves_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|opt_wr) |-> (opt_wr & ~group_edges_q) == '0);
+
+  a_learn_with_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|learn_wr) |-> learn_wr == opt_wr && opt_use_b);
+
+  // ---------------------------------------------------------------------------
+  // Flagged windows
+  // ---------------------------------------------------------------------------
+  a_no_b_while_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((|opt_wr) && opt_use_b && learn_wr == '0) |-> !opt_frozen);
+
+  a_no_accept_when_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|learn_wr) |-> !flagged_q && !in_flight_q);
 
   // ---------------------------------------------------------------------------
   // Per-edge range

@@ -5,6 +5,7 @@ rtl/bvr_seq_rail.v
 rtl/bvr_seq.v
 rtl/bvr_dtopt_edge.v
 rtl/bvr_dtopt_band.v
+rtl/bvr_dtopt_ctrl.v
 rtl/bvr_dtopt.v
 dv/checkers/bvr_seq_chk.sv
 dv/checkers/bvr_dtopt_chk.sv

@@ -155,6 +155,15 @@ module seqopt_harness #(
       .bvr_seq_fault_evt_o  (seq_fault_evt)
   );
 
+  // Optimizer held disabled, so the store is seen alone
+  logic             opt_group_start;
+  logic             opt_group_abort;
+  logic [RAILS-1:0] opt_converged;
+  logic [     15:0] opt_decisions;
+  logic [     17:0] opt_learn;
+  logic [      4:0] opt_group;
+  logic [      7:0] opt_step;
+
   bvr_dtopt #(
       .RAILS(RAILS)
   ) u_dtopt (
@@ -175,12 +184,35 @@ module seqopt_harness #(
       .bvr_prot_irail_vld_i (irail_vld),
       .bvr_prot_shoot_i     (shoot),
       .bvr_seq_state_i      (seq_state),
+      .bvr_seq_phase_on_i   (6'h3F),
+      .bvr_regs_opt_en_i    (1'b0),
+      .bvr_regs_opt_settle_i(16'd16),
+      .bvr_regs_opt_step_i  (8'd16),
+      .bvr_regs_opt_step_max_i(8'd64),
+      .bvr_regs_opt_conv_i  (8'd4),
+      .bvr_regs_learn_sel_i (5'd0),
+      .bvr_pe_busy_i        (1'b0),
+      .bvr_pe_apply_b_i     (1'b0),
+      .bvr_pe_apply_a_i     (1'b0),
+      .bvr_pe_flag_i        (1'b0),
+      .bvr_pe_win_done_i    (1'b0),
+      .bvr_pe_win_flag_i    (1'b0),
+      .bvr_pe_verdict_vld_i (1'b0),
+      .bvr_pe_verdict_i     (2'd0),
+      .bvr_pe_group_flag_i  (1'b0),
       .bvr_opt_dt_lh_o      (opt_dt_lh),
       .bvr_opt_dt_hl_o      (opt_dt_hl),
       .bvr_opt_floor_lh_o   (opt_floor_lh),
       .bvr_opt_floor_hl_o   (opt_floor_hl),
       .bvr_opt_band_o       (opt_band),
-      .bvr_opt_shoot_fault_o(opt_shoot_fault)
+      .bvr_opt_shoot_fault_o(opt_shoot_fault),
+      .bvr_opt_group_start_o(opt_group_start),
+      .bvr_opt_group_abort_o(opt_group_abort),
+      .bvr_opt_converged_o  (opt_converged),
+      .bvr_opt_decisions_o  (opt_decisions),
+      .bvr_opt_learn_o      (opt_learn),
+      .bvr_opt_group_o      (opt_group),
+      .bvr_opt_step_o       (opt_step)
   );
 
   // ---------------------------------------------------------------------------

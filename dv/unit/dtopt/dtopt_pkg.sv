@@ -1,0 +1,438 @@
+// =============================================================================
+// dtopt_pkg.sv : transaction-level reference model of the optimizer
+// =============================================================================
+
+package dtopt_pkg;
+
+  localparam int EDGES = 12;
+  localparam int PHASES = 6;
+  localparam int DT_MAX = 205;
+  localparam int HARD_FLOOR = 10;
+  localparam int REGULATE = 2;
+  localparam int VERDICT_B = 1;
+  localparam int VERDICT_A = 2;
+
+  // ---------------------------------------------------------------------------
+  // Inputs of one clock cycle
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit       en;
+    int       settle;
+    int       step_start;
+    int       step_max;
+    int       conv_r;
+    int       backoff;
+    bit       period;
+    bit [5:0] dt_wr;
+    int       dt_lh[PHASES];
+    int       dt_hl[PHASES];
+    bit [5:0] floor_wr;
+    int       floor_lh[PHASES];
+    int       floor_hl[PHASES];
+    bit [5:0] shoot;
+    int       rail_state[2];
+    bit [5:0] phase_on;
+    int       irail[2];
+    bit       irail_vld;
+    int       thr[2][4];
+    int       hyst[2];
+    int       table_lh[2][4];
+    int       table_hl[2][4];
+    bit       busy;
+    bit       apply_b;
+    bit       apply_a;
+    bit       flag;
+    bit       win_done;
+    bit       win_flag;
+    bit       verdict_vld;
+    int       verdict;
+    bit       group_flag;
+  } inputs_t;
+
+  typedef struct {
+    bit fresh;
+    int step;
+    bit down;
+    bit early;
+    bit counting;
+    bit moved;
+    int run;
+    bit conv;
+  } group_t;
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  class dtopt_model;
+    int rails;
+
+    // Store
+    int live[EDGES];
+    int floor_v[EDGES];
+    int learned[EDGES][4];
+    bit learned_ok[EDGES][4];
+    int band[2];
+    int pending[2];
+    bit [5:0] shoot_pend;
+
+    // Optimizer
+    group_t groups[EDGES+4];
+    bit common[2];
+    bit cm_hl[2];
+    int trim_ptr[2];
+    int turn;
+    int settle_cnt[2];
+    bit [11:0] active;
+    bit freeze;
+    int decisions;
+
+    // Group in hand
+    bit in_flight;
+    bit accept_pend;
+    int rail;
+    int slot;
+    int edge_index;
+    bit is_common;
+    bit [11:0] member;
+    bit [11:0] in_b;
+    int a[EDGES];
+    int b[EDGES];
+
+    // Expectations of the last boundary
+    bit exp_start;
+    int exp_code;
+    int exp_step;
+    bit exp_abort;
+    bit [1:0] exp_fault;
+    int skips;
+
+    function new(int rails);
+      this.rails = rails;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int e = 0; e < EDGES; e++) begin
+        live[e]    = DT_MAX;
+        floor_v[e] = 0;
+        for (int k = 0; k < 4; k++) learned_ok[e][k] = 0;
+      end
+      for (int g = 0; g < EDGES + 4; g++) groups[g] = '{fresh: 1, default: 0};
+      for (int r = 0; r < 2; r++) begin
+        band[r]       = 0;
+        pending[r]    = 0;
+        common[r]     = 1;
+        cm_hl[r]      = 1;
+        trim_ptr[r]   = 0;
+        settle_cnt[r] = 0;
+      end
+      shoot_pend  = 0;
+      turn        = 0;
+      active      = 0;
+      freeze      = 0;
+      decisions   = 0;
+      in_flight   = 0;
+      accept_pend = 0;
+      member      = 0;
+      in_b        = 0;
+      exp_start   = 0;
+      exp_abort   = 0;
+      exp_fault   = 0;
+      skips       = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Helpers
+    // -------------------------------------------------------------------------
+    function int rail_of(int e);
+      return (rails > 1 && e / 2 >= 4) ? 1 : 0;
+    endfunction
+
+    function bit [11:0] rail_mask(int r);
+      bit [11:0] mask = 0;
+      for (int e = 0; e < EDGES; e++) if (rail_of(e) == r) mask[e] = 1;
+      return mask;
+    endfunction
+
+    function int low_of(int floor_value);
+      return floor_value > HARD_FLOOR ? floor_value : HARD_FLOOR;
+    endfunction
+
+    function int clamp(int value, int floor_value);
+      int v = value > DT_MAX ? DT_MAX : value;
+      return v < low_of(floor_value) ? low_of(floor_value) : v;
+    endfunction
+
+    function int min2(int x, int y);
+      return x < y ? x : y;
+    endfunction
+
+    function group_t read_group(int g, inputs_t in);
+      group_t grp = groups[g];
+      if (grp.fresh) begin
+        grp.step     = in.step_start == 0 ? 1 : in.step_start;
+        grp.down     = 1;
+        grp.early    = 1;
+        grp.counting = 0;
+        grp.moved    = 0;
+        grp.run      = 0;
+        grp.conv     = 0;
+      end
+      return grp;
+    endfunction
+
+    function int code();
+      return is_common ? (rail * 2 + (cm_hl[rail] ? 1 : 0)) : (16 + edge_index);
+    endfunction
+
+    function bit converged(int r);
+      bit [11:0] mask = active & rail_mask(r);
+      if (common[r] || mask == 0) return 0;
+      for (int e = 0; e < EDGES; e++) if (mask[e] && !groups[e].conv) return 0;
+      return 1;
+    endfunction
+
+    function void advance(int r);
+      if (rails > 1) turn = 1 - r;
+      if (common[r]) cm_hl[r] = !cm_hl[r];
+      else trim_ptr[r] = (edge_index + 1) % EDGES;
+    endfunction
+
+    function void restart_rail(int r);
+      for (int e = 0; e < EDGES; e++) begin
+        if (rail_of(e) == r) begin
+          groups[e].fresh = 1;
+          groups[e].conv  = 0;
+        end
+      end
+      for (int t = 0; t < 2; t++) begin
+        groups[EDGES+2*r+t].fresh = 1;
+        groups[EDGES+2*r+t].conv  = 0;
+      end
+      common[r]   = 1;
+      cm_hl[r]    = 1;
+      trim_ptr[r] = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One clock cycle
+    // -------------------------------------------------------------------------
+    function void cycle(inputs_t in);
+      bit frozen = freeze || in.flag;
+      if (in.period) boundary(in, frozen);
+      else shoot_pend |= in.shoot;
+      if (in.verdict_vld && in_flight) decide(in);
+      if (in.irail_vld) for (int r = 0; r < rails; r++) band_sample(in, r);
+      if (in.flag || (in.win_done && in.win_flag)) freeze = 1;
+      else if (in.win_done) freeze = 0;
+    endfunction
+
+    // Band moves to the count of switching points passed
+    function void band_sample(inputs_t in, int r);
+      int up = 0;
+      int down = 0;
+      for (int k = 1; k <= 3; k++) begin
+        if (in.irail[r] > in.thr[r][k] + in.hyst[r]) up++;
+        if (in.irail[r] >= in.thr[r][k] - in.hyst[r]) down++;
+      end
+      if (up > pending[r]) pending[r] = up;
+      else if (down < pending[r]) pending[r] = down;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Period boundary
+    // -------------------------------------------------------------------------
+    function void boundary(inputs_t in, bit frozen);
+      bit [5:0] shoot_now = shoot_pend | in.shoot;
+      bit regulate[2];
+      bit ready[2];
+      bit band_load[2];
+      bit [11:0] active_now = 0;
+      bit [11:0] sw_edges = 0;
+      bit [11:0] opt_wr = 0;
+      bit [11:0] learn_wr = 0;
+      bit [11:0] short_edges = 0;
+      bit use_b = 0;
+      bit was_idle = !in_flight;
+      int new_live[EDGES];
+      int new_floor[EDGES];
+
+      shoot_pend = 0;
+      exp_start  = 0;
+      exp_abort  = 0;
+      exp_fault  = 0;
+      for (int e = 0; e < EDGES; e++) begin
+        active_now[e]  = in.phase_on[e/2];
+        sw_edges[e]    = in.dt_wr[e/2];
+        short_edges[e] = in_b[e] && b[e] < a[e];
+      end
+      for (int r = 0; r < 2; r++) begin
+        regulate[r]  = r < rails && in.rail_state[r] == REGULATE;
+        ready[r]     = in.en && regulate[r] && settle_cnt[r] >= in.settle &&
+            (active_now & rail_mask(r)) != 0;
+        band_load[r] = r < rails && pending[r] != band[r];
+      end
+
+      // Optimizer moves
+      if (in_flight) begin
+        if (!in.en || shoot_now != 0 || band_load[rail] || !regulate[rail]) begin
+          opt_wr    = in_b;
+          in_b      = 0;
+          in_flight = 0;
+          exp_abort = 1;
+        end else if (in.apply_b && !frozen) begin
+          opt_wr = member;
+          use_b  = 1;
+          in_b   = member & ~sw_edges;
+        end else if (in.apply_a || frozen) begin
+          opt_wr = in_b;
+          in_b   = 0;
+        end else begin
+          in_b &= ~sw_edges;
+        end
+      end else if (accept_pend) begin
+        opt_wr   = member;
+        learn_wr = member;
+        use_b    = 1;
+      end
+      accept_pend = 0;
+
+      // Update chain: optimizer, band load, software value, software floor, shoot-through
+      for (int p = 0; p < PHASES; p++) begin
+        bit short_any = short_edges[2*p] || short_edges[2*p+1];
+        bit stuck = shoot_now[p];
+        for (int t = 0; t < 2; t++) begin
+          int e = 2 * p + t;
+          int r = rail_of(e);
+          int v = live[e];
+          int fl = floor_v[e];
+          bit back;
+          if (in.floor_wr[p]) fl = min2((t != 0) ? in.floor_hl[p] : in.floor_lh[p], DT_MAX);
+          if (opt_wr[e]) v = use_b ? b[e] : a[e];
+          if (learn_wr[e]) begin
+            learned[e][band[r]]    = clamp(b[e], fl);
+            learned_ok[e][band[r]] = 1;
+          end
+          if (band_load[r]) begin
+            int nb = pending[r];
+            v = learned_ok[e][nb] ? learned[e][nb] : ((t != 0) ? in.table_hl[r][nb] : in.table_lh[r][nb]);
+          end
+          if (in.dt_wr[p]) v = (t != 0) ? in.dt_hl[p] : in.dt_lh[p];
+          v = clamp(v, fl);
+          back = shoot_now[p] && (!short_any || short_edges[e]);
+          if (back && fl != DT_MAX) stuck = 0;
+          if (back) begin
+            int raise = min2(live[e] + in.backoff, DT_MAX);
+            if (raise > fl) fl = raise;
+            v = clamp(min2(v + in.backoff, DT_MAX), fl);
+          end
+          new_live[e]  = v;
+          new_floor[e] = fl;
+        end
+        if (stuck) exp_fault[rail_of(2*p)] = 1;
+      end
+      live    = new_live;
+      floor_v = new_floor;
+
+      // Rail restarts, settle count and band
+      for (int r = 0; r < rails; r++) begin
+        if (!in.en || !regulate[r] || band_load[r]) restart_rail(r);
+        settle_cnt[r] = regulate[r] ? min2(settle_cnt[r] + 1, 65535) : 0;
+        band[r] = pending[r];
+      end
+      active = active_now;
+
+      // Next group
+      if (was_idle && in.en && (ready[0] || ready[1]) && !frozen && !in.busy) attempt(in, ready);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Pick the next group and its B setting
+    // -------------------------------------------------------------------------
+    function void attempt(inputs_t in, bit ready[2]);
+      bit [11:0] mask;
+      bit moves = 0;
+      group_t grp;
+      rail = (rails > 1) ? (ready[turn] ? turn : 1 - turn) : 0;
+      mask = active & rail_mask(rail);
+      is_common = common[rail];
+      if (is_common) begin
+        member = 0;
+        for (int e = 0; e < EDGES; e++) if (mask[e] && (e % 2 == (cm_hl[rail] ? 1 : 0))) member[e] = 1;
+        slot = EDGES + 2 * rail + (cm_hl[rail] ? 1 : 0);
+      end else begin
+        edge_index = trim_ptr[rail];
+        for (int k = 0; k < EDGES; k++) begin
+          if (mask[(trim_ptr[rail]+k)%EDGES]) begin
+            edge_index = (trim_ptr[rail] + k) % EDGES;
+            break;
+          end
+        end
+        member = 0;
+        member[edge_index] = 1;
+        slot = edge_index;
+      end
+      grp = read_group(slot, in);
+      for (int e = 0; e < EDGES; e++) begin
+        a[e] = live[e];
+        b[e] = live[e];
+        if (member[e]) begin
+          b[e] = grp.down ? live[e] - grp.step : live[e] + grp.step;
+          if (b[e] > DT_MAX) b[e] = DT_MAX;
+          if (b[e] < low_of(floor_v[e])) b[e] = low_of(floor_v[e]);
+          if (b[e] != a[e]) moves = 1;
+        end
+      end
+      if (!moves) begin
+        grp.fresh = 0;
+        grp.down  = !grp.down;
+        grp.moved = 0;
+        groups[slot] = grp;
+        advance(rail);
+        skips++;
+        return;
+      end
+      exp_start = 1;
+      exp_code  = code();
+      exp_step  = grp.step;
+      in_flight = 1;
+      in_b      = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Verdict
+    // -------------------------------------------------------------------------
+    function void decide(inputs_t in);
+      group_t grp;
+      int limit = in.step_max == 0 ? 1 : in.step_max;
+      in_flight = 0;
+      if (in.group_flag) return;
+      grp = read_group(slot, in);
+      if (decisions < 65535) decisions++;
+      if (in.verdict == VERDICT_B) begin
+        if (grp.moved) grp.step = min2(2 * grp.step, limit);
+        grp.early = 0;
+        grp.moved = 1;
+        grp.run   = 0;
+        accept_pend = 1;
+      end else if (in.verdict == VERDICT_A) begin
+        grp.step  = grp.step > 1 ? grp.step / 2 : 1;
+        grp.down  = !grp.down;
+        grp.early = 0;
+        grp.moved = 0;
+        grp.run   = grp.counting ? min2(grp.run + 1, 255) : 1;
+        grp.counting = 1;
+      end else begin
+        if (grp.early) grp.step = min2(2 * grp.step, limit);
+        if (grp.counting) grp.run = min2(grp.run + 1, 255);
+      end
+      grp.conv  = grp.counting && grp.run >= in.conv_r;
+      grp.fresh = 0;
+      groups[slot] = grp;
+      advance(rail);
+      if (is_common && grp.conv && groups[slot^1].conv && !groups[slot^1].fresh) common[rail] = 0;
+    endfunction
+
+  endclass
+
+endpackage

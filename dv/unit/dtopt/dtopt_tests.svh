@@ -1,0 +1,302 @@
+// =============================================================================
+// dtopt_tests.svh : directed and random optimizer tests
+// =============================================================================
+
+// Rail 1 stays off where a test follows one rail's groups
+task automatic single_rail();
+  @(posedge clk);
+  cfg.rail_state[1] = 0;
+endtask
+
+task automatic enable_optimizer();
+  @(posedge clk);
+  cfg.en = 1;
+endtask
+
+// ---------------------------------------------------------------------------
+// Inconclusive verdicts double the step until the first reversal
+// ---------------------------------------------------------------------------
+task automatic test_double();
+  script = '{0, 0, 0, 0, 0, 0, 2, 2, 0, 0};
+  single_rail();
+  enable_optimizer();
+  wait_starts(10);
+  wait_verdicts(1);
+  // Common mode alternates HL and LH, so each group shows 16, 32, 64, 64
+  if (start_steps[0] != 16 || start_steps[2] != 32 || start_steps[4] != 64 || start_steps[6] != 64)
+    fail($sformatf("HL steps %0d %0d %0d %0d", start_steps[0], start_steps[2], start_steps[4],
+                   start_steps[6]));
+  // After the reversal, inconclusive keeps the halved step
+  if (start_steps[8] != 32) fail($sformatf("HL step after reversal %0d", start_steps[8]));
+endtask
+
+// ---------------------------------------------------------------------------
+// Accepts in one direction double, a reversal halves
+// ---------------------------------------------------------------------------
+task automatic test_reverse();
+  cfg.step_max = 128;
+  script = '{1, 0, 1, 0, 1, 0, 2, 0, 1};
+  single_rail();
+  enable_optimizer();
+  wait_starts(9);
+  wait_verdicts(1);
+  // HL group: the second accept doubles after it, the reversal at 64 halves
+  if (start_steps[0] != 16 || start_steps[2] != 16 || start_steps[4] != 32 || start_steps[6] != 64 ||
+      start_steps[8] != 32)
+    fail($sformatf("HL steps %0d %0d %0d %0d %0d", start_steps[0], start_steps[2], start_steps[4],
+                   start_steps[6], start_steps[8]));
+  if (live_of(1) != DT_MAX - 16 - 16 - 32 + 32) fail($sformatf("HL edge after accepts %0d", live_of(1)));
+endtask
+
+// ---------------------------------------------------------------------------
+// A clamped B setting skips the group and reverses it
+// ---------------------------------------------------------------------------
+task automatic test_skip();
+  for (int p = 0; p < PHASES; p++) begin
+    write_floor(p, 100, 100);
+    write_dt(p, 100, 100);
+    wait_periods(1);
+  end
+  script = '{2, 2, 2, 2};
+  enable_optimizer();
+  wait_starts(2);
+  if (model.skips < 2) fail($sformatf("%0d skips", model.skips));
+  wait_verdicts(2);
+  for (int e = 0; e < EDGES; e++) if (live_of(e) < 100) fail("edge below the floor after a skip");
+endtask
+
+// ---------------------------------------------------------------------------
+// Convergence from the power-on setting, common mode then trim
+// ---------------------------------------------------------------------------
+task automatic test_converge();
+  int limit = 6000;
+  cfg.conv_r = 2;
+  enable_optimizer();
+  while (limit > 0 && converged != {RAILS{1'b1}}) begin
+    wait_periods(1);
+    limit--;
+  end
+  if (converged != {RAILS{1'b1}}) fail("rails did not converge");
+  if (start_codes.size() == 0 || !is_trim(start_codes[start_codes.size()-1]))
+    fail("no trim group after common mode");
+  for (int e = 0; e < EDGES; e++) begin
+    if (live_of(e) > opt_point[e] + 8 || live_of(e) + 8 < opt_point[e])
+      fail($sformatf("edge %0d converged at %0d, optimum %0d", e, live_of(e), opt_point[e]));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Flagged windows hold A and block new groups
+// ---------------------------------------------------------------------------
+task automatic test_freeze();
+  int decisions_before;
+  script = '{1, 1, 1, 1, 1, 1};
+  enable_optimizer();
+  wait_starts(1);
+  wait_apply_b();
+  @(posedge clk);
+  req_flag = 1;
+  decisions_before = int'(decisions);
+  wait_verdicts(1);
+  if (int'(decisions) != decisions_before) fail("flagged group made a decision");
+
+  // A flag while idle stops the next start until a clean window
+  wait_starts(1);
+  wait_verdicts(1);
+  for (int i = 0; i < 4; i++) begin
+    @(posedge clk);
+    req_flag = 1;
+    wait_periods(1);
+  end
+  wait_starts(2);
+  wait_verdicts(1);
+endtask
+
+// ---------------------------------------------------------------------------
+// Disable and band change abort the group and restore A
+// ---------------------------------------------------------------------------
+task automatic test_abort();
+  script = '{1, 1, 1, 1, 1, 1, 1, 1};
+  enable_optimizer();
+  wait_starts(1);
+  wait_apply_b();
+  @(posedge clk);
+  cfg.en = 0;
+  wait_periods(3);
+  if (aborts_seen != 1) fail("disable did not abort");
+  enable_optimizer();
+  wait_starts(1);
+  wait_apply_b();
+  set_band(0, 1);
+  wait_periods(4);
+  if (aborts_seen != 2) fail("band change did not abort");
+  set_band(0, 0);
+  wait_starts(2);
+  wait_verdicts(1);
+endtask
+
+// ---------------------------------------------------------------------------
+// Shoot-through during a group backs off the shortened edges only
+// ---------------------------------------------------------------------------
+task automatic test_shoot_group();
+  script = '{1, 1};
+  enable_optimizer();
+  wait_starts(1);
+  wait_apply_b();
+  shoot_at(1);
+  if (aborts_seen != 1) fail("shoot-through did not abort");
+  if (floor_of(3) != DT_MAX - 16 + 8) fail($sformatf("HL floor of phase 1 at %0d", floor_of(3)));
+  if (floor_of(2) != 0) fail("LH floor of phase 1 raised");
+  wait_starts(1);
+  wait_verdicts(1);
+endtask
+
+// ---------------------------------------------------------------------------
+// Shoot-through with no group backs off both edges of the phase
+// ---------------------------------------------------------------------------
+task automatic test_shoot_idle();
+  write_dt(2, 120, 90);
+  wait_periods(1);
+  shoot_at(2);
+  if (live_of(4) != 128 || live_of(5) != 98) fail("idle back-off");
+  if (floor_of(4) != 128 || floor_of(5) != 98) fail("idle floor raise");
+  script = '{2, 2};
+  enable_optimizer();
+  wait_starts(1);
+  wait_verdicts(1);
+  shoot_at(3);
+  wait_periods(2);
+endtask
+
+// ---------------------------------------------------------------------------
+// Shoot-through with the floor at 205 faults the rail
+// ---------------------------------------------------------------------------
+task automatic test_shoot_ceiling();
+  int p = (RAILS > 1) ? 5 : 0;
+  write_floor(p, 205, 205);
+  wait_periods(1);
+  shoot_at(p);
+  if (faults_seen != 1) fail("no rail fault at the ceiling");
+  write_floor(p, 0, 205);
+  wait_periods(1);
+  script = '{1};
+  enable_optimizer();
+  wait_starts(1);
+  wait_apply_b();
+  shoot_at(p);
+  wait_periods(4);
+endtask
+
+// ---------------------------------------------------------------------------
+// Learned optima are written on accepts and reloaded on band entry
+// ---------------------------------------------------------------------------
+task automatic test_learn();
+  script = '{1, 1, 1, 1};
+  for (int r = 0; r < 2; r++) begin
+    cfg.table_lh[r][1] = 150;
+    cfg.table_hl[r][1] = 140;
+  end
+  enable_optimizer();
+  wait_starts(4);
+  wait_verdicts(1);
+  @(posedge clk);
+  cfg.en = 0;
+  wait_periods(2);
+  for (int r = 0; r < RAILS; r++) set_band(r, 1);
+  wait_periods(3);
+  if (live_of(0) != 150 || live_of(1) != 140) fail("table not loaded in band 1");
+  for (int r = 0; r < RAILS; r++) set_band(r, 0);
+  wait_periods(3);
+  if (!model.learned_ok[1][0] || live_of(1) != model.learned[1][0])
+    fail($sformatf("learned HL not reloaded: %0d", live_of(1)));
+
+  // Readback through the select port
+  for (int band = 0; band < 4; band++) begin
+    for (int p = 0; p < PHASES; p++) begin
+      @(posedge clk);
+      learn_sel = 5'({band[1:0], p[2:0]});
+      @(posedge clk);
+      @(negedge clk);
+      for (int t = 0; t < 2; t++) begin
+        int e = 2 * p + t;
+        int value = (t != 0) ? int'(learn_data[15:8]) : int'(learn_data[7:0]);
+        bit valid = learn_data[16+t];
+        if (valid != model.learned_ok[e][band] || (valid && value != model.learned[e][band]))
+          fail($sformatf("learned band %0d edge %0d: %0b/%0d, model %0b/%0d", band, e, valid, value,
+                         model.learned_ok[e][band], model.learned[e][band]));
+      end
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Two rails take turns, and a faulted rail gets none
+// ---------------------------------------------------------------------------
+task automatic test_rails();
+  int first;
+  enable_optimizer();
+  wait_starts(6);
+  if (RAILS > 1) begin
+    for (int i = 1; i < start_codes.size(); i++) begin
+      if (start_codes[i][1] == start_codes[i-1][1] && start_codes[i] < 16)
+        fail("common-mode groups did not alternate between rails");
+    end
+    @(posedge clk);
+    cfg.rail_state[1] = 3;
+    wait_verdicts(1);
+    first = start_codes.size();
+    wait_starts(6);
+    for (int i = first; i < start_codes.size(); i++) begin
+      if (start_codes[i] < 16 && start_codes[i][1]) fail("faulted rail got a turn");
+      if (start_codes[i] >= 16 && start_codes[i] - 16 >= 8) fail("faulted rail got a trim turn");
+    end
+    @(posedge clk);
+    cfg.rail_state[1] = REGULATE;
+    wait_starts(6);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Random traffic against the model
+// ---------------------------------------------------------------------------
+task automatic test_random();
+  noise_pct   = 20;
+  loss_margin = 40;
+  cfg.conv_r  = $urandom_range(1, 4);
+  cfg.step_start = $urandom_range(1, 32);
+  cfg.step_max   = $urandom_range(16, 96);
+  for (int e = 0; e < EDGES; e++) opt_point[e] = $urandom_range(20, 200);
+  for (int r = 0; r < 2; r++)
+    for (int k = 0; k < 4; k++) begin
+      cfg.table_lh[r][k] = $urandom_range(0, 255);
+      cfg.table_hl[r][k] = $urandom_range(0, 255);
+    end
+  enable_optimizer();
+  for (int i = 0; i < 1500; i++) begin
+    @(posedge clk);
+    case ($urandom_range(0, 40))
+      0: req_flag = 1;
+      1: req_shoot[$urandom_range(0, 5)] = 1;
+      2: if ($urandom_range(0, 3) == 0) cfg.en = !cfg.en;
+      3: cfg.irail[$urandom_range(0, RAILS - 1)] = $urandom_range(0, 800);
+      4: begin
+        int p = $urandom_range(0, 5);
+        cfg.dt_lh[p] = $urandom_range(0, 255);
+        cfg.dt_hl[p] = $urandom_range(0, 255);
+        req_dt_wr[p] = 1;
+      end
+      5: begin
+        int p = $urandom_range(0, 5);
+        cfg.floor_lh[p] = ($urandom_range(0, 3) == 0) ? $urandom_range(180, 255) : $urandom_range(0, 60);
+        cfg.floor_hl[p] = $urandom_range(0, 60);
+        req_floor_wr[p] = 1;
+      end
+      6: cfg.rail_state[$urandom_range(0, RAILS - 1)] = ($urandom_range(0, 2) == 0) ? 3 : REGULATE;
+      7: cfg.phase_on = 6'($urandom_range(1, 63));
+      8: cfg.backoff = $urandom_range(0, 40);
+      default: ;
+    endcase
+    wait_periods($urandom_range(0, 6));
+  end
+  if (model.decisions == 0) fail("no decisions in random traffic");
+endtask
