@@ -12,6 +12,7 @@ module bvr_prot_share #(
     input  wire [ 5:0] phase_on_i,
     input  wire [59:0] iph_i,
     input  wire [ 3:0] shift_i,
+    input  wire [ 3:0] pshift_i,
     input  wire [ 9:0] limit_i,
     output wire [59:0] trim_o,
     output wire [12:0] irail_o,
@@ -159,6 +160,8 @@ module bvr_prot_share #(
       reg                          on_s5_q;
       reg signed  [   INTEG_W-1:0] integ_q;
       wire signed [   INTEG_W-1:0] shifted;
+      wire signed [   INTEG_W-1:0] prop;
+      wire signed [   INTEG_W-1:0] total;
       wire signed [   INTEG_W-1:0] limit_ext;
       reg         [BVR_TRIM_W-1:0] trim_q;
       wire                         keep;
@@ -196,9 +199,12 @@ module bvr_prot_share #(
         end
       end
 
-      // Stage 6 clamp, stage 7 trim
+      // Stage 6 clamp, stage 7 trim. The proportional term damps the loop,
+      // because the phase current already integrates its trim.
       assign keep      = on_now[k] & run_i;
       assign shifted   = integ_q >>> shift_i;
+      assign prop      = $signed({{(INTEG_W - DIFF_W) {diff_s4_q[DIFF_W-1]}}, diff_s4_q}) >>> pshift_i;
+      assign total     = shifted + prop;
       assign limit_ext = {{(INTEG_W - BVR_TRIM_W) {1'b0}}, limit_q};
 
       always @(posedge clk or negedge rst_n) begin
@@ -221,12 +227,12 @@ module bvr_prot_share #(
 
           // Clamp again in case the shift or limit moved after the integral
           if (stage_vld_q[6]) begin
-            if (shifted > limit_ext) begin
+            if (total > limit_ext) begin
               trim_q <= -limit_q;
-            end else if (shifted < -limit_ext) begin
+            end else if (total < -limit_ext) begin
               trim_q <= limit_q;
             end else begin
-              trim_q <= -shifted[BVR_TRIM_W-1:0];
+              trim_q <= -total[BVR_TRIM_W-1:0];
             end
           end
         end

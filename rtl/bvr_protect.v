@@ -33,6 +33,7 @@ module bvr_protect #(
     input wire [7:0] bvr_regs_uv_thr_i,
     input wire [7:0] bvr_regs_uv_count_i,
     input wire [3:0] bvr_regs_share_shift_i,
+    input wire [3:0] bvr_regs_share_pshift_i,
     input wire [9:0] bvr_regs_trim_limit_i,
     input wire       bvr_regs_cnt_clr_i,
 
@@ -221,6 +222,7 @@ module bvr_protect #(
           .phase_on_i (bvr_seq_phase_on_i),
           .iph_i      (mid_q),
           .shift_i    (bvr_regs_share_shift_i),
+          .pshift_i   (bvr_regs_share_pshift_i),
           .limit_i    (bvr_regs_trim_limit_i),
           .trim_o     (trim_rail[r]),
           .irail_o    (bvr_prot_irail_o[r*BVR_IRAIL_W+:BVR_IRAIL_W]),

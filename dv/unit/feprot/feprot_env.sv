@@ -74,6 +74,7 @@ module feprot_env #(
   logic [         7:0] uv_thr;
   logic [         7:0] uv_count;
   logic [         3:0] share_shift;
+  logic [         3:0] share_pshift;
   logic [         9:0] trim_limit;
 
   // ---------------------------------------------------------------------------
@@ -192,6 +193,7 @@ module feprot_env #(
       .bvr_regs_uv_thr_i     (uv_thr),
       .bvr_regs_uv_count_i   (uv_count),
       .bvr_regs_share_shift_i(share_shift),
+      .bvr_regs_share_pshift_i(share_pshift),
       .bvr_regs_trim_limit_i (trim_limit),
       .bvr_regs_cnt_clr_i    (cnt_clr),
       .bvr_prot_oc_cut_o     (prot_oc_cut),
@@ -535,11 +537,17 @@ module feprot_env #(
         for (int k = 0; k < 6; k++) begin
           if (rail_of(k) == r && phase_on[k] && run[r]) begin
             int shifted;
-            integ[k] += count * mid[k] - sum;
+            int total;
+            int diff;
+            diff = count * mid[k] - sum;
+            integ[k] += diff;
             if (integ[k] > bound) integ[k] = bound;
             if (integ[k] < -bound) integ[k] = -bound;
             shifted = integ[k] >>> shift;
-            trim_pending[k] = -int'(shifted);
+            total = shifted + (diff >>> int'(share_pshift));
+            if (total > limit) total = limit;
+            if (total < -limit) total = -limit;
+            trim_pending[k] = -total;
             if (trim_pending[k] == limit || trim_pending[k] == -limit) cov_trim_limit++;
           end else if (rail_of(k) == r) begin
             trim_pending[k] = 0;
@@ -691,6 +699,7 @@ module feprot_env #(
     uv_thr      = 8'(-60);
     uv_count    = 8'd3;
     share_shift = 4'($urandom_range(4));
+    share_pshift = 4'($urandom_range(15));
     trim_limit  = ($urandom_range(1) != 0) ? 10'd40 : 10'd600;
 
     for (int r = 0; r < RAILS; r++) begin
