@@ -113,3 +113,166 @@ localparam [12:0] BVR_RST_BAND_THR3   = 13'd600;
 localparam [12:0] BVR_RST_BAND_HYST   = 13'd20;
 localparam [7:0]  BVR_RST_DT          = 8'd205;
 localparam [7:0]  BVR_RST_FLOOR       = 8'd0;
+
+// -----------------------------------------------------------------------------
+// Reset values of fields without their own constant above
+// -----------------------------------------------------------------------------
+localparam [1:0]  BVR_RST_RAIL_EN     = 2'b11;
+localparam [0:0]  BVR_RST_ERR_MEDIAN  = 1'b0;
+localparam [0:0]  BVR_RST_IPH_MEDIAN  = 1'b1;
+localparam [0:0]  BVR_RST_VIN_MEDIAN  = 1'b1;
+localparam [0:0]  BVR_RST_IIN_MEDIAN  = 1'b1;
+localparam [7:0]  BVR_RST_STUCK_ERR   = 8'd0;
+localparam [7:0]  BVR_RST_STUCK_VIN   = 8'd0;
+localparam [2:0]  BVR_RST_FORCE_N     = 3'd0;
+localparam [0:0]  BVR_RST_AUTO_SHED   = 1'b0;
+
+// -----------------------------------------------------------------------------
+// Strides and block constants
+// -----------------------------------------------------------------------------
+localparam [11:0] BVR_REG_WORD        = 12'h004;
+localparam integer BVR_REJ_CHANNELS   = 10;
+localparam integer BVR_FAULT_CAUSES   = 7;
+localparam integer BVR_IRQ_W          = 5;
+localparam integer BVR_ERR_CHANNELS   = 2;
+
+// Field widths not given by the unit widths
+localparam integer BVR_BYTE_FIELD_W   = 8;
+localparam integer BVR_NIBBLE_FIELD_W = 4;
+localparam integer BVR_SHED_THR_W     = 10;
+
+// -----------------------------------------------------------------------------
+// Field positions, least significant bit
+// -----------------------------------------------------------------------------
+localparam integer BVR_BUILD_PHASES_LSB      = 0;
+localparam integer BVR_BUILD_RAILS_LSB       = 4;
+localparam integer BVR_BUILD_RAIL_A_LSB      = 8;
+localparam integer BVR_BUILD_RAIL_B_LSB      = 12;
+localparam integer BVR_CTRL_RAIL_EN_LSB      = 0;
+
+// STATUS holds rail r state at 2r and its active count at 4 + 4r
+localparam integer BVR_STATUS_STATE_LSB      = 0;
+localparam integer BVR_STATUS_STATE_STEP     = 2;
+localparam integer BVR_STATUS_N_LSB          = 4;
+localparam integer BVR_STATUS_N_STEP         = 4;
+localparam integer BVR_STATUS_UPDATE_PENDING = 16;
+localparam integer BVR_STATUS_COMMIT_LSB     = 17;
+
+localparam integer BVR_IRQ_FAULT0            = 0;
+localparam integer BVR_IRQ_FAULT1            = 1;
+localparam integer BVR_IRQ_SHOOT             = 2;
+localparam integer BVR_IRQ_OC_CUT            = 3;
+localparam integer BVR_IRQ_REJECT            = 4;
+
+localparam integer BVR_PWM_MIN_PULSE_LSB     = 0;
+localparam integer BVR_PWM_ERR_ADV_LSB       = 8;
+localparam integer BVR_PWM_IPH_LEAD_LSB      = 16;
+localparam integer BVR_CLAMP_UMIN_LSB        = 0;
+localparam integer BVR_CLAMP_UMAX_LSB        = 16;
+localparam integer BVR_OC_LIMIT_LSB          = 0;
+localparam integer BVR_OC_PERSIST_LSB        = 16;
+localparam integer BVR_VOLT_OV_THR_LSB       = 0;
+localparam integer BVR_VOLT_UV_THR_LSB       = 8;
+localparam integer BVR_VOLT_UV_COUNT_LSB     = 16;
+localparam integer BVR_SHARE_SHIFT_LSB       = 0;
+localparam integer BVR_SHARE_TRIM_LIMIT_LSB  = 16;
+localparam integer BVR_BACKOFF_LSB           = 0;
+
+// Front-end range: MAX sits at bit 8 for the error channel, 16 elsewhere
+localparam integer BVR_FE_MIN_LSB            = 0;
+localparam integer BVR_FE_ERR_MAX_LSB        = 8;
+localparam integer BVR_FE_MAX_LSB            = 16;
+localparam integer BVR_FE_MEDIAN_LSB         = 0;
+localparam integer BVR_FE_STUCK_LSB          = 8;
+localparam integer BVR_FE_STALE_LSB          = 16;
+localparam integer BVR_FE_FROZEN_LSB         = 0;
+
+localparam integer BVR_VSET_TARGET_LSB       = 0;
+localparam integer BVR_VSET_SLEW_LSB         = 16;
+localparam integer BVR_SHED_FORCE_N_LSB      = 0;
+localparam integer BVR_SHED_AUTO_LSB         = 8;
+localparam integer BVR_SHED_DWELL_LSB        = 16;
+localparam integer BVR_SHED_ADD_THR_LSB      = 0;
+localparam integer BVR_SHED_SHED_THR_LSB     = 16;
+localparam integer BVR_ERR_BAND_LSB          = 0;
+localparam integer BVR_COEF_LO_LSB           = 0;
+localparam integer BVR_COEF_HI_LSB           = 16;
+localparam integer BVR_COEF_SHIFT_LSB        = 0;
+localparam integer BVR_BAND_THR1_LSB         = 0;
+localparam integer BVR_BAND_THR2_LSB         = 16;
+localparam integer BVR_BAND_THR3_LSB         = 0;
+localparam integer BVR_BAND_HYST_LSB         = 16;
+localparam integer BVR_DUTY_CMD_LSB          = 0;
+localparam integer BVR_DUTY_BAND_LSB         = 16;
+localparam integer BVR_IRAIL_LSB             = 0;
+
+// DT_LIVE, DT_CMD, FLOOR and DT_TABLE share the low two bytes
+localparam integer BVR_DT_LH_LSB             = 0;
+localparam integer BVR_DT_HL_LSB             = 8;
+localparam integer BVR_DT_FLOOR_LH_LSB       = 16;
+localparam integer BVR_DT_FLOOR_HL_LSB       = 24;
+localparam integer BVR_COUNT_LSB             = 0;
+
+// -----------------------------------------------------------------------------
+// Writable bits
+// -----------------------------------------------------------------------------
+localparam [31:0] BVR_MASK_CTRL         = 32'h0000_0003;
+localparam [31:0] BVR_MASK_IRQ          = 32'h0000_001F;
+localparam [31:0] BVR_MASK_FAULT        = 32'h0000_007F;
+localparam [31:0] BVR_MASK_COMMIT       = 32'h0000_0003;
+localparam [31:0] BVR_MASK_CNT_CLEAR    = 32'h0000_0001;
+localparam [31:0] BVR_MASK_PWM_CFG      = 32'h00FF_FFFF;
+localparam [31:0] BVR_MASK_COMP_CLAMP   = 32'h3FFF_3FFF;
+localparam [31:0] BVR_MASK_PROT_OC      = 32'h000F_03FF;
+localparam [31:0] BVR_MASK_PROT_VOLT    = 32'h00FF_FFFF;
+localparam [31:0] BVR_MASK_SHARE        = 32'h03FF_000F;
+localparam [31:0] BVR_MASK_DT_CFG       = 32'h0000_00FF;
+localparam [31:0] BVR_MASK_FE_ERR_RANGE = 32'h0000_FFFF;
+localparam [31:0] BVR_MASK_FE_IPH_RANGE = 32'h03FF_03FF;
+localparam [31:0] BVR_MASK_FE_VI_RANGE  = 32'h0FFF_0FFF;
+localparam [31:0] BVR_MASK_FE_CFG       = 32'h00FF_FF01;
+localparam [31:0] BVR_MASK_FE_FROZEN    = 32'h0000_FFFF;
+localparam [31:0] BVR_MASK_VSET         = 32'h00FF_03FF;
+localparam [31:0] BVR_MASK_SHED         = 32'h00FF_0107;
+localparam [31:0] BVR_MASK_SHED_THR     = 32'h03FF_03FF;
+localparam [31:0] BVR_MASK_ERR_BAND     = 32'h0000_00FF;
+localparam [31:0] BVR_MASK_COEF         = 32'hFFFF_FFFF;
+localparam [31:0] BVR_MASK_COEF_SHIFT   = 32'h0000_001F;
+localparam [31:0] BVR_MASK_BAND_THR     = 32'h1FFF_1FFF;
+localparam [31:0] BVR_MASK_DT_PAIR      = 32'h0000_FFFF;
+
+// -----------------------------------------------------------------------------
+// Register reset words
+// -----------------------------------------------------------------------------
+localparam [31:0] BVR_RESET_CTRL         = {30'd0, BVR_RST_RAIL_EN};
+localparam [31:0] BVR_RESET_PWM_CFG      = {8'd0, BVR_RST_IPH_LEAD, BVR_RST_ERR_ADV,
+                                            BVR_RST_MIN_PULSE};
+localparam [31:0] BVR_RESET_COMP_CLAMP   = {2'd0, BVR_RST_UMAX, 2'd0, BVR_RST_UMIN};
+localparam [31:0] BVR_RESET_PROT_OC      = {12'd0, BVR_RST_OC_PERSIST, 6'd0,
+                                            BVR_RST_OC_LIMIT};
+localparam [31:0] BVR_RESET_PROT_VOLT    = {8'd0, BVR_RST_UV_COUNT, BVR_RST_UV_THR,
+                                            BVR_RST_OV_THR};
+localparam [31:0] BVR_RESET_SHARE        = {6'd0, BVR_RST_TRIM_LIMIT, 12'd0,
+                                            BVR_RST_SHARE_SHIFT};
+localparam [31:0] BVR_RESET_DT_CFG       = {24'd0, BVR_RST_BACKOFF};
+localparam [31:0] BVR_RESET_FE_ERR_RANGE = {16'd0, BVR_RST_ERR_MAX, BVR_RST_ERR_MIN};
+localparam [31:0] BVR_RESET_FE_ERR_CFG   = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_ERR,
+                                            7'd0, BVR_RST_ERR_MEDIAN};
+localparam [31:0] BVR_RESET_FE_FROZEN    = {16'd0, BVR_RST_ERR_FROZEN};
+localparam [31:0] BVR_RESET_FE_IPH_RANGE = {6'd0, BVR_RST_IPH_MAX, 6'd0, BVR_RST_IPH_MIN};
+localparam [31:0] BVR_RESET_FE_IPH_CFG   = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_IPH,
+                                            7'd0, BVR_RST_IPH_MEDIAN};
+localparam [31:0] BVR_RESET_FE_VI_RANGE  = {4'd0, BVR_RST_VI_MAX, 4'd0, BVR_RST_VI_MIN};
+localparam [31:0] BVR_RESET_FE_VIN_CFG   = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_VIN,
+                                            7'd0, BVR_RST_VIN_MEDIAN};
+localparam [31:0] BVR_RESET_FE_IIN_CFG   = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_IIN,
+                                            7'd0, BVR_RST_IIN_MEDIAN};
+localparam [31:0] BVR_RESET_VSET         = {8'd0, BVR_RST_SLEW, 6'd0, BVR_RST_VSET};
+localparam [31:0] BVR_RESET_SHED         = {8'd0, BVR_RST_DWELL, 7'd0, BVR_RST_AUTO_SHED,
+                                            5'd0, BVR_RST_FORCE_N};
+localparam [31:0] BVR_RESET_SHED_THR     = {6'd0, BVR_RST_SHED_THR, 6'd0, BVR_RST_ADD_THR};
+localparam [31:0] BVR_RESET_ERR_BAND     = {24'd0, BVR_RST_ERR_BAND};
+localparam [31:0] BVR_RESET_BAND_THR01   = {3'd0, BVR_RST_BAND_THR2, 3'd0, BVR_RST_BAND_THR1};
+localparam [31:0] BVR_RESET_BAND_THR2H   = {3'd0, BVR_RST_BAND_HYST, 3'd0, BVR_RST_BAND_THR3};
+localparam [31:0] BVR_RESET_DT_PAIR      = {16'd0, BVR_RST_DT, BVR_RST_DT};
+localparam [31:0] BVR_RESET_FLOOR        = {16'd0, BVR_RST_FLOOR, BVR_RST_FLOOR};

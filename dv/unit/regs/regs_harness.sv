@@ -1,0 +1,866 @@
+// =============================================================================
+// regs_harness.sv : register block stimulus and checks, one build
+// =============================================================================
+
+module regs_harness #(
+    parameter int RAILS = 1
+) (
+    input  logic clk,
+    input  logic start,
+    output logic done,
+    output logic failed
+);
+
+  `include "bvr_coef_reset.vh"
+
+  typedef enum int {
+    NONE,
+    RO,
+    RW,
+    W1C,
+    W1S,
+    W1P
+  } access_e;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                  rst_n = 1'b0;
+  logic                  psel = 1'b0;
+  logic                  penable = 1'b0;
+  logic                  pwrite = 1'b0;
+  logic [11:0]           paddr = '0;
+  logic [31:0]           pwdata = '0;
+  logic [3:0]            pstrb = '0;
+  logic [2:0]            pprot = '0;
+  logic [31:0]           prdata;
+  logic                  pready;
+  logic                  pslverr;
+  logic                  irq;
+
+  logic                  period = 1'b0;
+  logic [RAILS*2-1:0]    seq_state = '0;
+  logic [RAILS*3-1:0]    seq_nactive = '0;
+  logic [RAILS*8-1:0]    seq_fault = '0;
+  logic [RAILS-1:0]      seq_fault_evt = '0;
+  logic [RAILS-1:0]      commit_done = '0;
+  logic [RAILS*14-1:0]   comp_duty = '0;
+  logic [RAILS*13-1:0]   prot_irail = '0;
+  logic [15:0]           oc_cnt = '0;
+  logic [95:0]           shoot_cnt = '0;
+  logic                  oc_evt = 1'b0;
+  logic [5:0]            prot_shoot = '0;
+  logic [47:0]           opt_dt_lh = {6{8'd205}};
+  logic [47:0]           opt_dt_hl = {6{8'd205}};
+  logic [47:0]           opt_floor_lh = '0;
+  logic [47:0]           opt_floor_hl = '0;
+  logic [RAILS*2-1:0]    opt_band = '0;
+  logic [159:0]          rej_cnt = '0;
+  logic                  rej_evt = 1'b0;
+
+  wire  [RAILS-1:0]      rail_en;
+  wire  [7:0]            min_pulse;
+  wire  [7:0]            err_adv;
+  wire  [7:0]            iph_lead;
+  wire  [13:0]           umin;
+  wire  [13:0]           umax;
+  wire  [RAILS*96-1:0]   coef;
+  wire  [RAILS*5-1:0]    shift;
+  wire  [RAILS-1:0]      commit;
+  wire  [9:0]            oc_limit;
+  wire  [3:0]            oc_persist;
+  wire  [7:0]            ov_thr;
+  wire  [7:0]            uv_thr;
+  wire  [7:0]            uv_count;
+  wire  [3:0]            share_shift;
+  wire  [9:0]            trim_limit;
+  wire  [7:0]            backoff;
+  wire  [7:0]            err_min;
+  wire  [7:0]            err_max;
+  wire                   err_med;
+  wire  [7:0]            err_stuck;
+  wire  [7:0]            err_stale;
+  wire  [15:0]           err_frozen;
+  wire  [9:0]            iph_min;
+  wire  [9:0]            iph_max;
+  wire                   iph_med;
+  wire  [7:0]            iph_stuck;
+  wire  [7:0]            iph_stale;
+  wire  [11:0]           vin_min;
+  wire  [11:0]           vin_max;
+  wire                   vin_med;
+  wire  [7:0]            vin_stuck;
+  wire  [7:0]            vin_stale;
+  wire  [11:0]           iin_min;
+  wire  [11:0]           iin_max;
+  wire                   iin_med;
+  wire  [7:0]            iin_stuck;
+  wire  [7:0]            iin_stale;
+  wire                   cnt_clr;
+  wire  [RAILS*10-1:0]   vset;
+  wire  [RAILS*8-1:0]    slew;
+  wire  [RAILS*3-1:0]    force_n;
+  wire  [RAILS-1:0]      auto_shed;
+  wire  [RAILS*8-1:0]    dwell;
+  wire  [RAILS*10-1:0]   add_thr;
+  wire  [RAILS*10-1:0]   shed_thr;
+  wire  [RAILS*8-1:0]    err_band;
+  wire  [RAILS*8-1:0]    fault_clr;
+  wire  [5:0]            dt_wr;
+  wire  [47:0]           dt_lh;
+  wire  [47:0]           dt_hl;
+  wire  [5:0]            floor_wr;
+  wire  [47:0]           floor_lh;
+  wire  [47:0]           floor_hl;
+  wire  [RAILS*64-1:0]   table_out;
+  wire  [RAILS*39-1:0]   band_thr;
+  wire  [RAILS*13-1:0]   band_hyst;
+
+  bvr_regs #(
+      .RAILS (RAILS)
+  ) u_dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .bvr_psel_i             (psel),
+      .bvr_penable_i          (penable),
+      .bvr_pwrite_i           (pwrite),
+      .bvr_paddr_i            (paddr),
+      .bvr_pwdata_i           (pwdata),
+      .bvr_pstrb_i            (pstrb),
+      .bvr_pprot_i            (pprot),
+      .bvr_prdata_o           (prdata),
+      .bvr_pready_o           (pready),
+      .bvr_pslverr_o          (pslverr),
+      .bvr_irq_o              (irq),
+      .bvr_dpwm_period_i      (period),
+      .bvr_seq_state_i        (seq_state),
+      .bvr_seq_nactive_i      (seq_nactive),
+      .bvr_seq_fault_i        (seq_fault),
+      .bvr_seq_fault_evt_i    (seq_fault_evt),
+      .bvr_comp_commit_done_i (commit_done),
+      .bvr_comp_duty_i        (comp_duty),
+      .bvr_prot_irail_i       (prot_irail),
+      .bvr_prot_oc_cnt_i      (oc_cnt),
+      .bvr_prot_shoot_cnt_i   (shoot_cnt),
+      .bvr_prot_oc_evt_i      (oc_evt),
+      .bvr_prot_shoot_i       (prot_shoot),
+      .bvr_opt_dt_lh_i        (opt_dt_lh),
+      .bvr_opt_dt_hl_i        (opt_dt_hl),
+      .bvr_opt_floor_lh_i     (opt_floor_lh),
+      .bvr_opt_floor_hl_i     (opt_floor_hl),
+      .bvr_opt_band_i         (opt_band),
+      .bvr_fe_rej_cnt_i       (rej_cnt),
+      .bvr_fe_rej_evt_i       (rej_evt),
+      .bvr_regs_rail_en_o     (rail_en),
+      .bvr_regs_min_pulse_o   (min_pulse),
+      .bvr_regs_err_adv_o     (err_adv),
+      .bvr_regs_iph_lead_o    (iph_lead),
+      .bvr_regs_umin_o        (umin),
+      .bvr_regs_umax_o        (umax),
+      .bvr_regs_coef_o        (coef),
+      .bvr_regs_shift_o       (shift),
+      .bvr_regs_commit_o      (commit),
+      .bvr_regs_oc_limit_o    (oc_limit),
+      .bvr_regs_oc_persist_o  (oc_persist),
+      .bvr_regs_ov_thr_o      (ov_thr),
+      .bvr_regs_uv_thr_o      (uv_thr),
+      .bvr_regs_uv_count_o    (uv_count),
+      .bvr_regs_share_shift_o (share_shift),
+      .bvr_regs_trim_limit_o  (trim_limit),
+      .bvr_regs_backoff_o     (backoff),
+      .bvr_regs_err_min_o     (err_min),
+      .bvr_regs_err_max_o     (err_max),
+      .bvr_regs_err_med_o     (err_med),
+      .bvr_regs_err_stuck_o   (err_stuck),
+      .bvr_regs_err_stale_o   (err_stale),
+      .bvr_regs_err_frozen_o  (err_frozen),
+      .bvr_regs_iph_min_o     (iph_min),
+      .bvr_regs_iph_max_o     (iph_max),
+      .bvr_regs_iph_med_o     (iph_med),
+      .bvr_regs_iph_stuck_o   (iph_stuck),
+      .bvr_regs_iph_stale_o   (iph_stale),
+      .bvr_regs_vin_min_o     (vin_min),
+      .bvr_regs_vin_max_o     (vin_max),
+      .bvr_regs_vin_med_o     (vin_med),
+      .bvr_regs_vin_stuck_o   (vin_stuck),
+      .bvr_regs_vin_stale_o   (vin_stale),
+      .bvr_regs_iin_min_o     (iin_min),
+      .bvr_regs_iin_max_o     (iin_max),
+      .bvr_regs_iin_med_o     (iin_med),
+      .bvr_regs_iin_stuck_o   (iin_stuck),
+      .bvr_regs_iin_stale_o   (iin_stale),
+      .bvr_regs_cnt_clr_o     (cnt_clr),
+      .bvr_regs_vset_o        (vset),
+      .bvr_regs_slew_o        (slew),
+      .bvr_regs_force_n_o     (force_n),
+      .bvr_regs_auto_shed_o   (auto_shed),
+      .bvr_regs_dwell_o       (dwell),
+      .bvr_regs_add_thr_o     (add_thr),
+      .bvr_regs_shed_thr_o    (shed_thr),
+      .bvr_regs_err_band_o    (err_band),
+      .bvr_regs_fault_clr_o   (fault_clr),
+      .bvr_regs_dt_wr_o       (dt_wr),
+      .bvr_regs_dt_lh_o       (dt_lh),
+      .bvr_regs_dt_hl_o       (dt_hl),
+      .bvr_regs_floor_wr_o    (floor_wr),
+      .bvr_regs_floor_lh_o    (floor_lh),
+      .bvr_regs_floor_hl_o    (floor_hl),
+      .bvr_regs_table_o       (table_out),
+      .bvr_regs_band_thr_o    (band_thr),
+      .bvr_regs_band_hyst_o   (band_hyst)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register map as specified
+  // ---------------------------------------------------------------------------
+  function automatic logic [11:0] at(int address);
+    return 12'(address);
+  endfunction
+
+  function automatic logic [31:0] coef_bank(int word);
+    case (word)
+      0:       return {BVR_RST_B1, BVR_RST_B0};
+      1:       return {BVR_RST_A1, BVR_RST_B2};
+      2:       return {BVR_RST_A3, BVR_RST_A2};
+      default: return {27'd0, BVR_RST_SHIFT};
+    endcase
+  endfunction
+
+  function automatic void spec(input logic [11:0] addr, output access_e access,
+                               output logic [31:0] reset, output logic [31:0] mask);
+    int offset;
+    access = NONE;
+    reset  = '0;
+    mask   = '0;
+    if (addr[1:0] != 2'b00) return;
+
+    case (addr)
+      12'h000: begin access = RO;  reset = 32'h4256_5243; end
+      12'h004: begin access = RO;  reset = (RAILS == 1) ? 32'h0000_0616 : 32'h0000_2426; end
+      12'h008: begin access = RW;  reset = (1 << RAILS) - 1; mask = (1 << RAILS) - 1; end
+      12'h00C: begin access = RO; end
+      12'h010: begin access = W1C; mask = (RAILS == 1) ? 32'h1D : 32'h1F; end
+      12'h014: begin access = RW;  mask = (RAILS == 1) ? 32'h1D : 32'h1F; end
+      12'h018: begin access = W1C; mask = 32'h7F; end
+      12'h01C: if (RAILS == 2) begin access = W1C; mask = 32'h7F; end
+      12'h020: begin access = W1S; mask = (1 << RAILS) - 1; end
+      12'h024: begin access = W1P; mask = 32'h1; end
+      12'h028: begin access = RW;  reset = 32'h0018_3020; mask = 32'h00FF_FFFF; end
+      12'h02C: begin access = RW;  reset = 32'h2000_0040; mask = 32'h3FFF_3FFF; end
+      12'h030: begin access = RW;  reset = 32'h0008_0190; mask = 32'h000F_03FF; end
+      12'h034: begin access = RW;  reset = 32'h0008_CE32; mask = 32'h00FF_FFFF; end
+      12'h038: begin access = RW;  reset = 32'h0100_0006; mask = 32'h03FF_000F; end
+      12'h03C: begin access = RW;  reset = 32'h0000_0008; mask = 32'h0000_00FF; end
+      12'h040: begin access = RW;  reset = 32'h0000_7F80; mask = 32'h0000_FFFF; end
+      12'h044: begin access = RW;  reset = 32'h0040_0000; mask = 32'h00FF_FF01; end
+      12'h048: begin access = RW;  reset = 32'h0000_0400; mask = 32'h0000_FFFF; end
+      12'h04C: begin access = RW;  reset = 32'h01FF_0200; mask = 32'h03FF_03FF; end
+      12'h050: begin access = RW;  reset = 32'h0040_4001; mask = 32'h00FF_FF01; end
+      12'h054: begin access = RW;  reset = 32'h0FFF_0000; mask = 32'h0FFF_0FFF; end
+      12'h058: begin access = RW;  reset = 32'h0040_0001; mask = 32'h00FF_FF01; end
+      12'h05C: begin access = RW;  reset = 32'h0FFF_0000; mask = 32'h0FFF_0FFF; end
+      12'h060: begin access = RW;  reset = 32'h0040_4001; mask = 32'h00FF_FF01; end
+      12'h330: begin access = RO; end
+      default: ;
+    endcase
+
+    // Rail registers
+    for (int rail = 0; rail < RAILS; rail++) begin
+      offset = int'(addr) - ('h100 + 'h40 * rail);
+      case (offset)
+        'h00: begin access = RW; reset = 32'h0001_0320; mask = 32'h00FF_03FF; end
+        'h04: begin access = RW; reset = 32'h0040_0000; mask = 32'h00FF_0107; end
+        'h08: begin access = RW; reset = 32'h0064_0096; mask = 32'h03FF_03FF; end
+        'h0C: begin access = RW; reset = 32'h0000_000A; mask = 32'h0000_00FF; end
+        'h10: begin access = RW; reset = coef_bank(0); mask = 32'hFFFF_FFFF; end
+        'h14: begin access = RW; reset = coef_bank(1); mask = 32'hFFFF_FFFF; end
+        'h18: begin access = RW; reset = coef_bank(2); mask = 32'hFFFF_FFFF; end
+        'h1C: begin access = RW; reset = coef_bank(3); mask = 32'h0000_001F; end
+        'h20: begin access = RW; reset = 32'h015E_0096; mask = 32'h1FFF_1FFF; end
+        'h24: begin access = RW; reset = 32'h0014_0258; mask = 32'h1FFF_1FFF; end
+        'h28: access = RO;
+        'h2C: access = RO;
+        default: ;
+      endcase
+    end
+
+    // Phase, table and counter arrays
+    for (int p = 0; p < 6; p++) begin
+      if (addr == at('h200 + 4 * p)) begin access = RO; reset = 32'h0000_CDCD; end
+      if (addr == at('h220 + 4 * p)) begin access = RW; reset = 32'h0000_CDCD; mask = 32'hFFFF; end
+      if (addr == at('h240 + 4 * p)) begin access = RW; mask = 32'hFFFF; end
+      if (addr == at('h334 + 4 * p)) access = RO;
+    end
+    for (int i = 0; i < 4 * RAILS; i++) begin
+      if (addr == at('h260 + 4 * i)) begin access = RW; reset = 32'h0000_CDCD; mask = 32'hFFFF; end
+    end
+    for (int c = 0; c < 10; c++) begin
+      if (addr == at('h300 + 4 * c) && (c != 1 || RAILS == 2)) access = RO;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checking
+  // ---------------------------------------------------------------------------
+  int errors = 0;
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $display("[%0t] regs %0d-rail: %s", $time, RAILS, message);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB master, driven and sampled on the falling edge
+  // ---------------------------------------------------------------------------
+  task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, output logic [31:0] rdata,
+                          output bit slverr, input bit strobe_period = 1'b0);
+    int waits = 0;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'h0;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    while (!pready) begin
+      @(negedge clk);
+      waits++;
+      if (waits > 50) begin
+        check(0, "PREADY never rose");
+        break;
+      end
+    end
+    rdata  = prdata;
+    slverr = pslverr;
+    period = strobe_period;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    period  = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit slverr;
+    apb_xfer(1'b1, addr, data, strb, rdata, slverr);
+    check(!slverr, $sformatf("write to 0x%03h returned PSLVERR", addr));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] rdata;
+    bit slverr;
+    apb_xfer(1'b0, addr, '0, '0, rdata, slverr);
+    check(!slverr && rdata === expected,
+          $sformatf("read 0x%03h: got 0x%08h err %0d, expected 0x%08h", addr, rdata, slverr,
+                    expected));
+  endtask
+
+  task automatic period_strobe();
+    @(negedge clk);
+    period = 1'b1;
+    @(negedge clk);
+    period = 1'b0;
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Write model
+  // ---------------------------------------------------------------------------
+  logic [31:0] model[logic [11:0]];
+
+  function automatic logic [31:0] merge(logic [11:0] addr, logic [31:0] old, logic [31:0] data,
+                                        logic [3:0] strb, logic [31:0] mask);
+    logic [31:0] bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    logic [31:0] value = (old & ~(bytes & mask)) | (data & bytes & mask);
+    if (addr >= 12'h240 && addr < 12'h258) begin
+      if (value[7:0] > 8'd205) value[7:0] = 8'd205;
+      if (value[15:8] > 8'd205) value[15:8] = 8'd205;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] shadow(logic [11:0] addr);
+    access_e access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    if (model.exists(addr)) return model[addr];
+    spec(addr, access, reset, mask);
+    return reset;
+  endfunction
+
+  // Live outputs against the model, fields placed as in the map
+  task automatic check_live(string where);
+    logic [31:0] w;
+    w = shadow(12'h008);
+    check(rail_en === w[RAILS-1:0], {where, ": RAIL_EN"});
+    w = shadow(12'h028);
+    check({iph_lead, err_adv, min_pulse} === w[23:0], {where, ": PWM_CFG"});
+    w = shadow(12'h02C);
+    check(umin === w[13:0] && umax === w[29:16], {where, ": COMP_CLAMP"});
+    w = shadow(12'h030);
+    check(oc_limit === w[9:0] && oc_persist === w[19:16], {where, ": PROT_OC"});
+    w = shadow(12'h034);
+    check({uv_count, uv_thr, ov_thr} === w[23:0], {where, ": PROT_VOLT"});
+    w = shadow(12'h038);
+    check(share_shift === w[3:0] && trim_limit === w[25:16], {where, ": SHARE"});
+    w = shadow(12'h03C);
+    check(backoff === w[7:0], {where, ": DT_CFG"});
+    w = shadow(12'h040);
+    check({err_max, err_min} === w[15:0], {where, ": FE_ERR_RANGE"});
+    w = shadow(12'h044);
+    check(err_med === w[0] && err_stuck === w[15:8] && err_stale === w[23:16],
+          {where, ": FE_ERR_CFG"});
+    check(err_frozen === shadow(12'h048) [15:0], {where, ": FE_ERR_FROZEN"});
+    w = shadow(12'h04C);
+    check(iph_min === w[9:0] && iph_max === w[25:16], {where, ": FE_IPH_RANGE"});
+    w = shadow(12'h050);
+    check(iph_med === w[0] && iph_stuck === w[15:8] && iph_stale === w[23:16],
+          {where, ": FE_IPH_CFG"});
+    w = shadow(12'h054);
+    check(vin_min === w[11:0] && vin_max === w[27:16], {where, ": FE_VIN_RANGE"});
+    w = shadow(12'h058);
+    check(vin_med === w[0] && vin_stuck === w[15:8] && vin_stale === w[23:16],
+          {where, ": FE_VIN_CFG"});
+    w = shadow(12'h05C);
+    check(iin_min === w[11:0] && iin_max === w[27:16], {where, ": FE_IIN_RANGE"});
+    w = shadow(12'h060);
+    check(iin_med === w[0] && iin_stuck === w[15:8] && iin_stale === w[23:16],
+          {where, ": FE_IIN_CFG"});
+
+    for (int r = 0; r < RAILS; r++) begin
+      logic [11:0] base = at('h100 + 'h40 * r);
+      w = shadow(base);
+      check(vset[r*10+:10] === w[9:0] && slew[r*8+:8] === w[23:16], {where, ": VSET"});
+      w = shadow(base + 12'h04);
+      check(force_n[r*3+:3] === w[2:0] && auto_shed[r] === w[8] && dwell[r*8+:8] === w[23:16],
+            {where, ": SHED"});
+      w = shadow(base + 12'h08);
+      check(add_thr[r*10+:10] === w[9:0] && shed_thr[r*10+:10] === w[25:16],
+            {where, ": SHED_THR"});
+      check(err_band[r*8+:8] === shadow(base + 12'h0C) [7:0], {where, ": ERR_BAND"});
+      check(band_thr[r*39+:39] === {shadow(base + 12'h24) [12:0], shadow(base + 12'h20) [28:16],
+                                    shadow(base + 12'h20) [12:0]}, {where, ": BAND_THR"});
+      check(band_hyst[r*13+:13] === shadow(base + 12'h24) [28:16], {where, ": HYST"});
+      for (int b = 0; b < 4; b++) begin
+        check(table_out[(r*4+b)*16+:16] === shadow(12'h260 + 12'(4 * (4 * r + b))) [15:0],
+              {where, ": DT_TABLE"});
+      end
+    end
+  endtask
+
+  // Coefficients and dead-time shadows drive their outputs at once
+  task automatic check_direct(string where);
+    for (int r = 0; r < RAILS; r++) begin
+      logic [11:0] base = at('h100 + 'h40 * r);
+      check(coef[r*96+:96] === {shadow(base + 12'h18), shadow(base + 12'h14),
+                                shadow(base + 12'h10)}, {where, ": coefficients"});
+      check(shift[r*5+:5] === shadow(base + 12'h1C) [4:0], {where, ": shift"});
+    end
+    for (int p = 0; p < 6; p++) begin
+      check({dt_hl[p*8+:8], dt_lh[p*8+:8]} === shadow(12'h220 + 12'(4 * p)) [15:0],
+            {where, ": DT_CMD outputs"});
+      check({floor_hl[p*8+:8], floor_lh[p*8+:8]} === shadow(12'h240 + 12'(4 * p)) [15:0],
+            {where, ": FLOOR outputs"});
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // Every word of the map and a few misaligned addresses, then RO and
+  // unmapped writes, which must leave every register as it was
+  task automatic test_reset_values();
+    access_e access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    logic [31:0] rdata;
+    bit slverr;
+
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int a = 0; a < 12'h400; a += 4) begin
+        spec(12'(a), access, reset, mask);
+        apb_xfer(1'b0, 12'(a), '0, '0, rdata, slverr);
+        if (access == NONE) check(slverr, $sformatf("unmapped 0x%03h without PSLVERR", a));
+        else
+          check(!slverr && rdata === reset,
+                $sformatf("reset of 0x%03h: got 0x%08h err %0d, expected 0x%08h", a, rdata,
+                          slverr, reset));
+      end
+      if (pass == 0) begin
+        for (int a = 0; a < 12'h400; a += 4) begin
+          spec(12'(a), access, reset, mask);
+          if (access == NONE || access == RO) begin
+            apb_xfer(1'b1, 12'(a), 32'hFFFF_FFFF, 4'hF, rdata, slverr);
+            check(slverr, $sformatf("write to 0x%03h without PSLVERR", a));
+          end
+        end
+        apb_xfer(1'b0, 12'h009, '0, '0, rdata, slverr);
+        check(slverr, "misaligned read without PSLVERR");
+        apb_xfer(1'b1, 12'h02A, 32'hFFFF_FFFF, 4'hF, rdata, slverr);
+        check(slverr, "misaligned write without PSLVERR");
+        period_strobe();
+      end
+    end
+    check_live("after reset");
+    check_direct("after reset");
+    check(irq === 1'b0 && commit === '0 && dt_wr === '0 && floor_wr === '0 && cnt_clr === 1'b0,
+          "control outputs not idle after reset");
+  endtask
+
+  // Random read-write traffic with byte strobes against the model
+  task automatic test_rw_random();
+    logic [11:0] writable[$];
+    access_e access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    logic [31:0] rdata;
+    bit slverr;
+
+    for (int a = 0; a < 12'h400; a += 4) begin
+      spec(12'(a), access, reset, mask);
+      if (access == RW) writable.push_back(12'(a));
+    end
+
+    for (int n = 0; n < 1500; n++) begin
+      logic [11:0] addr = writable[$urandom_range(writable.size() - 1)];
+      spec(addr, access, reset, mask);
+      if ($urandom_range(2) != 0) begin
+        logic [31:0] data = $urandom;
+        logic [3:0] strb = 4'($urandom);
+        apb_xfer(1'b1, addr, data, strb, rdata, slverr);
+        check(!slverr, $sformatf("write 0x%03h PSLVERR", addr));
+        model[addr] = merge(addr, shadow(addr), data, strb, mask);
+      end else begin
+        apb_xfer(1'b0, addr, '0, '0, rdata, slverr);
+        check(!slverr && rdata === shadow(addr),
+              $sformatf("read 0x%03h: got 0x%08h, expected 0x%08h", addr, rdata, shadow(addr)));
+      end
+      check_direct("random traffic");
+      if (n % 100 == 99) begin
+        period_strobe();
+        check_live("random traffic");
+      end
+    end
+  endtask
+
+  // Shadow to live at the boundary, UPDATE_PENDING, and a write that lands
+  // in the boundary cycle itself
+  task automatic test_shadow_live();
+    logic [31:0] rdata;
+    bit slverr;
+
+    period_strobe();
+    reg_expect(12'h00C, 32'h0);
+
+    reg_write(12'h028, 32'h0011_2233);
+    model[12'h028] = 32'h0011_2233;
+    check(min_pulse === 8'h20 && err_adv === 8'h30, "PWM_CFG went live before the boundary");
+    reg_expect(12'h028, 32'h0011_2233);
+    reg_expect(12'h00C, 32'h0001_0000);
+    period_strobe();
+    check(min_pulse === 8'h33 && err_adv === 8'h22 && iph_lead === 8'h11,
+          "PWM_CFG not live after the boundary");
+    reg_expect(12'h00C, 32'h0);
+
+    // Write completing in the period-strobe cycle goes live one boundary later
+    apb_xfer(1'b1, at('h100 + 'h40 * (RAILS - 1)), 32'h0005_02BC, 4'hF, rdata, slverr, 1'b1);
+    model[at('h100+'h40*(RAILS-1))] = 32'h0005_02BC;
+    check(!slverr, "VSET write PSLVERR");
+    check(vset[(RAILS-1)*10+:10] === 10'd800, "VSET live in its own boundary cycle");
+    reg_expect(12'h00C, 32'h0001_0000);
+    period_strobe();
+    check(vset[(RAILS-1)*10+:10] === 10'd700 && slew[(RAILS-1)*8+:8] === 8'd5,
+          "VSET not live at the following boundary");
+    reg_expect(12'h00C, 32'h0);
+
+    // Coefficient writes are shadow only and do not flag a pending update
+    reg_write(12'h110, 32'h1234_5678);
+    model[12'h110] = 32'h1234_5678;
+    check(coef[31:0] === 32'h1234_5678, "coefficient shadow not on the output");
+    reg_expect(12'h00C, 32'h0);
+
+    // Dead-time command and floor pulses in the period-strobe cycle
+    reg_write(12'h228, 32'h0000_3C14);
+    reg_write(12'h24C, 32'h0000_F00A);
+    model[12'h228] = 32'h0000_3C14;
+    model[12'h24C] = 32'h0000_CD0A;
+    reg_expect(12'h24C, 32'h0000_CD0A);
+    check(dt_wr === '0 && floor_wr === '0, "dead-time pulse before the boundary");
+    @(negedge clk);
+    period = 1'b1;
+    #0.1;
+    check(dt_wr === 6'b000100 && floor_wr === 6'b001000, "dead-time pulses missing");
+    check(dt_lh[16+:8] === 8'h14 && dt_hl[16+:8] === 8'h3C, "DT_CMD values");
+    check(floor_lh[24+:8] === 8'h0A && floor_hl[24+:8] === 8'hCD, "FLOOR saturation");
+    @(negedge clk);
+    period = 1'b0;
+    check(dt_wr === '0 && floor_wr === '0, "dead-time pulse outside the boundary");
+    period_strobe();
+    check_live("shadow and live");
+    check_direct("shadow and live");
+  endtask
+
+  // Interrupt status, enables, fault clear, counter clear and commit
+  task automatic test_events();
+    logic [31:0] rdata;
+    bit slverr;
+    logic [1:0] fault_bits = (RAILS == 2) ? 2'b11 : 2'b01;
+
+    // Each source sets its bit, the interrupt follows the enable
+    @(negedge clk);
+    rej_evt = 1'b1;
+    oc_evt = 1'b1;
+    prot_shoot = 6'b010000;
+    seq_fault_evt = '1;
+    @(negedge clk);
+    rej_evt = 1'b0;
+    oc_evt = 1'b0;
+    prot_shoot = '0;
+    seq_fault_evt = '0;
+    reg_expect(12'h010, {27'd0, 3'b111, fault_bits});
+    check(irq === 1'b0, "interrupt without enable");
+    reg_write(12'h014, 32'hFFFF_FFFF);
+    reg_expect(12'h014, (RAILS == 2) ? 32'h1F : 32'h1D);
+    @(negedge clk);
+    check(irq === 1'b1, "interrupt missing");
+
+    // Strobe off means no clear
+    reg_write(12'h010, 32'h1F, 4'h0);
+    reg_expect(12'h010, {27'd0, 3'b111, fault_bits});
+    reg_write(12'h010, 32'h1F);
+    reg_expect(12'h010, 32'h0);
+    @(negedge clk);
+    check(irq === 1'b0, "interrupt held after clear");
+
+    // A set meeting a clear wins
+    @(negedge clk);
+    rej_evt = 1'b1;
+    @(negedge clk);
+    rej_evt = 1'b0;
+    fork
+      apb_xfer(1'b1, 12'h010, 32'h10, 4'hF, rdata, slverr);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        rej_evt = 1'b1;
+        @(negedge clk);
+        rej_evt = 1'b0;
+      end
+    join
+    reg_expect(12'h010, 32'h10);
+    reg_write(12'h014, 32'h0);
+    @(negedge clk);
+    check(irq === 1'b0, "interrupt after enable cleared");
+    reg_write(12'h010, 32'h10);
+
+    // Fault causes read through, a write pulses the clear in its access cycle
+    seq_fault = {RAILS{8'hFF}};
+    reg_expect(12'h018, 32'h7F);
+    fork
+      apb_xfer(1'b1, at('h018 + 'h4 * (RAILS - 1)), 32'hFFFF_FF41, 4'hF, rdata, slverr);
+      begin
+        @(negedge clk);
+        #0.1;
+        check(fault_clr === '0, "fault clear in the setup phase");
+        @(negedge clk);
+        #0.1;
+        check(fault_clr === ({{(RAILS * 8 - 8) {1'b0}}, 8'h41} << (8 * (RAILS - 1))),
+              "fault clear pulse");
+        @(negedge clk);
+        #0.1;
+        check(fault_clr === '0, "fault clear longer than one cycle");
+      end
+    join
+    seq_fault = '0;
+
+    // Counter clear pulses and reads zero
+    fork
+      reg_write(12'h024, 32'h1);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        #0.1;
+        check(cnt_clr === 1'b1, "counter clear pulse");
+        @(negedge clk);
+        #0.1;
+        check(cnt_clr === 1'b0, "counter clear longer than one cycle");
+      end
+    join
+    reg_expect(12'h024, 32'h0);
+
+    // Commit: pending, armed at the boundary, done drops it
+    reg_write(12'h020, 32'h1);
+    reg_expect(12'h020, 32'h1);
+    reg_expect(12'h00C, 32'h0002_0000);
+    check(commit === '0, "commit armed before the boundary");
+    period_strobe();
+    check(commit[0] === 1'b1, "commit not armed at the boundary");
+    reg_write(12'h020, 32'h1);
+    check(commit[0] === 1'b1, "commit dropped while armed");
+    @(negedge clk);
+    commit_done[0] = 1'b1;
+    @(negedge clk);
+    commit_done[0] = 1'b0;
+    check(commit === '0, "commit held after done");
+    reg_expect(12'h020, 32'h0);
+    period_strobe();
+    check(commit === '0, "commit re-armed after absorbed write");
+    if (RAILS == 2) begin
+      reg_write(12'h020, 32'h2);
+      period_strobe();
+      check(commit[RAILS-1] === 1'b1 && commit[0] === 1'b0, "rail-1 commit not armed");
+      @(negedge clk);
+      commit_done[RAILS-1] = 1'b1;
+      @(negedge clk);
+      commit_done = '0;
+      reg_expect(12'h020, 32'h0);
+    end
+  endtask
+
+  // Read-only views of unit outputs
+  task automatic test_ro_views();
+    for (int n = 0; n < 20; n++) begin
+      seq_state    = (RAILS * 2)'($urandom);
+      seq_nactive  = (RAILS * 3)'($urandom);
+      comp_duty    = (RAILS * 14)'({$urandom, $urandom});
+      prot_irail   = (RAILS * 13)'({$urandom, $urandom});
+      opt_band     = (RAILS * 2)'($urandom);
+      oc_cnt       = 16'($urandom);
+      shoot_cnt    = {$urandom, $urandom, $urandom};
+      opt_dt_lh    = 48'({$urandom, $urandom});
+      opt_dt_hl    = 48'({$urandom, $urandom});
+      opt_floor_lh = 48'({$urandom, $urandom});
+      opt_floor_hl = 48'({$urandom, $urandom});
+      rej_cnt      = {$urandom, $urandom, $urandom, $urandom, $urandom};
+
+      begin
+        logic [31:0] status = '0;
+        for (int r = 0; r < RAILS; r++) begin
+          status[2*r+:2]   = seq_state[2*r+:2];
+          status[4+4*r+:3] = seq_nactive[3*r+:3];
+        end
+        reg_expect(12'h00C, status);
+      end
+      for (int r = 0; r < RAILS; r++) begin
+        reg_expect(at('h128 + 'h40 * r), {14'd0, opt_band[2*r+:2], 2'd0, comp_duty[14*r+:14]});
+        reg_expect(at('h12C + 'h40 * r), {19'd0, prot_irail[13*r+:13]});
+      end
+      for (int p = 0; p < 6; p++) begin
+        reg_expect(12'h200 + 12'(4 * p), {opt_floor_hl[8*p+:8], opt_floor_lh[8*p+:8],
+                                          opt_dt_hl[8*p+:8], opt_dt_lh[8*p+:8]});
+        reg_expect(12'h334 + 12'(4 * p), {16'd0, shoot_cnt[16*p+:16]});
+      end
+      for (int c = 0; c < 10; c++) begin
+        if (c != 1 || RAILS == 2) reg_expect(12'h300 + 12'(4 * c), {16'd0, rej_cnt[16*c+:16]});
+      end
+      reg_expect(12'h330, {16'd0, oc_cnt});
+    end
+  endtask
+
+  // Reset held over an access, and reset during an access
+  task automatic test_reset_access();
+    logic [31:0] rdata;
+    bit slverr;
+    int waits;
+
+    reg_write(12'h028, 32'h0000_0001);
+
+    // Read set up while reset is held completes after release with reset data
+    @(negedge clk);
+    rst_n   = 1'b0;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'h028;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      check(pready === 1'b0, "PREADY high in reset");
+    end
+    rst_n = 1'b1;
+    #0.1;
+    check(pready === 1'b0, "PREADY high in the release cycle");
+    waits = 0;
+    while (!pready && waits < 10) begin
+      @(negedge clk);
+      waits++;
+    end
+    check(waits == 1, $sformatf("read completed %0d cycles after release", waits));
+    check(prdata === 32'h0018_3020 && !pslverr,
+          $sformatf("read across release returned 0x%08h", prdata));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+
+    // Write set up in the first cycle after release
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_xfer(1'b1, 12'h03C, 32'h0000_0011, 4'hF, rdata, slverr);
+    check(!slverr, "write after release PSLVERR");
+    reg_expect(12'h03C, 32'h0000_0011);
+
+    // Reset during the access phase of a write
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 12'h03C;
+    pwdata  = 32'h22;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    rst_n   = 1'b1;
+    @(negedge clk);
+    model.delete();
+    reg_expect(12'h03C, 32'h0000_0008);
+    reg_expect(12'h028, 32'h0018_3020);
+    @(negedge clk);
+    check_live("after reset in traffic");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  string test_name;
+
+  initial begin
+    done   = 1'b0;
+    failed = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "none";
+    wait (start);
+    do_reset();
+    case (test_name)
+      "reset_values": test_reset_values();
+      "rw_random":    test_rw_random();
+      "shadow_live":  test_shadow_live();
+      "events":       test_events();
+      "ro_views":     test_ro_views();
+      "reset_access": test_reset_access();
+      default:        check(0, {"unknown test ", test_name});
+    endcase
+    failed = (errors != 0);
+    done   = 1'b1;
+  end
+
+endmodule
