@@ -1,0 +1,936 @@
+// =============================================================================
+// tb_dpwm_env.sv : DPWM stimulus, edge model and checks
+// =============================================================================
+
+module tb_dpwm_env #(
+    parameter int RAILS = 1
+) (
+    input logic clk,
+    input logic enable
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int PH = 6;
+  localparam int L_LATCH = 5;
+  localparam int PERIOD = 320;
+  localparam int TICKS = 10240;
+  localparam int RAIL_B = 1280;
+  localparam int HARD = 10;
+  localparam int DT_MAX = 205;
+  localparam int VI_GAP = 160;
+  localparam int WATCHDOG = 400000;
+
+  localparam int ST_OFF = 0;
+  localparam int ST_LS = 1;
+  localparam int ST_DLH = 2;
+  localparam int ST_HS = 3;
+  localparam int ST_DHL = 4;
+
+  // ---------------------------------------------------------------------------
+  // Inputs of one cycle
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit       rst_n;
+    int       duty[2];
+    int       trim[PH];
+    int       dt_lh[PH];
+    int       dt_hl[PH];
+    int       floor_lh[PH];
+    int       floor_hl[PH];
+    bit [5:0] phase_on;
+    bit [1:0] all_off;
+    bit [1:0] crowbar;
+    bit [5:0] oc_cut;
+    int       min_pulse;
+    int       err_adv;
+    int       iph_lead;
+  } inputs_t;
+
+  inputs_t in_cur, in_prev, in_prev2;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                rst_n;
+  logic [RAILS*14-1:0] duty;
+  logic [        59:0] trim;
+  logic [        47:0] dt_lh;
+  logic [        47:0] dt_hl;
+  logic [        47:0] floor_lh;
+  logic [        47:0] floor_hl;
+  logic [         5:0] phase_on;
+  logic [   RAILS-1:0] all_off;
+  logic [   RAILS-1:0] crowbar;
+  logic [         5:0] oc_cut;
+  logic [         7:0] min_pulse;
+  logic [         7:0] err_adv;
+  logic [         7:0] iph_lead;
+
+  logic                period;
+  logic [         8:0] cnt;
+  logic [         5:0] gate_hs;
+  logic [         5:0] gate_ls;
+  logic [        29:0] fine_hs;
+  logic [        29:0] fine_ls;
+  logic [   RAILS-1:0] err_req;
+  logic [         5:0] iph_req;
+  logic [         5:0] iph_pre;
+  logic                vi_req;
+  logic [         5:0] start;
+  logic [         5:0] latch;
+  logic [        17:0] state;
+
+  bvr_dpwm #(
+      .RAILS(RAILS)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bvr_comp_duty_i     (duty),
+      .bvr_prot_trim_i     (trim),
+      .bvr_opt_dt_lh_i     (dt_lh),
+      .bvr_opt_dt_hl_i     (dt_hl),
+      .bvr_opt_floor_lh_i  (floor_lh),
+      .bvr_opt_floor_hl_i  (floor_hl),
+      .bvr_seq_phase_on_i  (phase_on),
+      .bvr_seq_all_off_i   (all_off),
+      .bvr_seq_crowbar_i   (crowbar),
+      .bvr_prot_oc_cut_i   (oc_cut),
+      .bvr_regs_min_pulse_i(min_pulse),
+      .bvr_regs_err_adv_i  (err_adv),
+      .bvr_regs_iph_lead_i (iph_lead),
+      .bvr_dpwm_period_o   (period),
+      .bvr_dpwm_cnt_o      (cnt),
+      .bvr_dpwm_gate_hs_o  (gate_hs),
+      .bvr_dpwm_gate_ls_o  (gate_ls),
+      .bvr_dpwm_fine_hs_o  (fine_hs),
+      .bvr_dpwm_fine_ls_o  (fine_ls),
+      .bvr_dpwm_err_req_o  (err_req),
+      .bvr_dpwm_iph_req_o  (iph_req),
+      .bvr_dpwm_iph_pre_o  (iph_pre),
+      .bvr_dpwm_vi_req_o   (vi_req),
+      .bvr_dpwm_start_o    (start),
+      .bvr_dpwm_latch_o    (latch),
+      .bvr_dpwm_state_o    (state)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int    seed;
+  int cyc;
+
+  function automatic int rail_of(int phase);
+    return (RAILS == 2 && phase >= 4) ? 1 : 0;
+  endfunction
+
+  function automatic int n_full(int rail);
+    if (RAILS == 1) return 6;
+    return (rail == 0) ? 4 : 2;
+  endfunction
+
+  function automatic int first_phase(int rail);
+    return (rail == 0) ? 0 : 4;
+  endfunction
+
+  function automatic int rail_shift(int rail);
+    return (rail == 1) ? RAIL_B : 0;
+  endfunction
+
+  function automatic int offset_of(int rank, int n, int rail);
+    real exact;
+    exact = real'(rank) * real'(TICKS) / real'(n);
+    return int'($floor(exact + 0.5)) + rail_shift(rail);
+  endfunction
+
+  function automatic int mod_period(int value);
+    int r;
+    r = value % PERIOD;
+    return (r < 0) ? r + PERIOD : r;
+  endfunction
+
+  function automatic int imax(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int imin(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int dt_eff(int command, int floor_value);
+    return imin(imax(imax(command, floor_value), HARD), DT_MAX);
+  endfunction
+
+  function automatic int walk_cycles(int step);
+    if (RAILS == 1) return (step * TICKS) / (6 * 1024);
+    return (step * RAIL_B) / 1024;
+  endfunction
+
+  bit failed;
+
+  task automatic fail(string msg);
+    if (failed) return;
+    failed = 1;
+    $display("TEST %s FAILED: %s (cycle %0d)", test_name, msg, cyc);
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference model state
+  // ---------------------------------------------------------------------------
+  int m_cnt;
+  int m_pidx;
+  bit m_err         [ 2];
+  bit m_vi;
+
+  int m_tgt         [PH];
+  int m_tgt_d1      [PH];
+  int m_tgt_d2      [PH];
+  bit m_due_ok;
+
+  int m_st          [PH];
+  bit m_hs          [PH];
+  bit m_ls          [PH];
+  int m_fhs         [PH];
+  int m_fls         [PH];
+  bit m_start       [PH];
+  bit m_latch       [PH];
+  bit m_req         [PH];
+  bit m_pre         [PH];
+
+  bit m_pend        [PH];
+  int m_latch_cyc   [PH];
+  int s_fine        [PH];
+  bit s_on          [PH];
+  int s_dtlh        [PH];
+  int s_dthl        [PH];
+  int s_d           [PH];
+  int s_mp          [PH];
+
+  int c_hs_on       [PH];
+  int c_hs_off      [PH];
+  int c_ls_on       [PH];
+  int c_mid_cyc     [PH];
+  int c_dtlh        [PH];
+  int c_dthl        [PH];
+  int c_d           [PH];
+  int c_mp          [PH];
+  bit m_skip        [PH];
+  bit m_alive       [PH];
+  int m_ls_on_tick  [PH];
+  int m_ls_mp       [PH];
+
+  // Coverage of interruptions, indexed by gate state
+  int cov_cut       [ 5];
+  int cov_crowbar   [ 5];
+  int cov_all_off   [ 5];
+  int cov_delayed;
+  int cov_skip;
+  int cov_shed;
+  int cov_add;
+  int cov_d_min;
+  int cov_d_max;
+  int cov_dt_hard;
+  int cov_dt_max;
+  int cov_floor;
+  int cov_reset;
+  bit cov_n_seen    [ 2] [7];
+
+  // Edge history seen on the DUT outputs
+  bit m_hs_cut      [PH];
+  int e_hs_off      [PH];
+  int e_ls_off      [PH];
+  int e_hs_on       [PH];
+  int e_dthl        [PH];
+  bit p_hs          [PH];
+  bit p_ls          [PH];
+  int p_fhs         [PH];
+  int p_fls         [PH];
+  int per_err       [ 2];
+  int per_vi;
+  int vi_seen       [ $];
+  int walk_ok;
+  int walk_first    [ $];
+  int walk_wrap;
+
+  // Stimulus state
+  int first_release;
+  bit count_checks;
+  int n_want        [ 2];
+  int pulse_left;
+  int periods;
+  int debug_phase;
+
+  task automatic model_reset();
+    m_cnt    = 0;
+    m_pidx   = 0;
+    m_due_ok = 0;
+    m_vi     = 0;
+    m_err    = '{0, 0};
+    for (int k = 0; k < PH; k++) begin
+      m_tgt[k]        = 0;
+      m_tgt_d1[k]     = 0;
+      m_tgt_d2[k]     = 0;
+      m_st[k]         = ST_OFF;
+      m_hs[k]         = 0;
+      m_ls[k]         = 0;
+      m_fhs[k]        = 0;
+      m_fls[k]        = 0;
+      m_start[k]      = 0;
+      m_latch[k]      = 0;
+      m_req[k]        = 0;
+      m_pre[k]        = 0;
+      m_pend[k]       = 0;
+      m_skip[k]       = 0;
+      m_alive[k]      = 0;
+      m_ls_on_tick[k] = -100000;
+      m_ls_mp[k]      = 0;
+      c_mp[k]         = 0;
+      c_dthl[k]       = 0;
+    end
+  endtask
+
+  // Offsets of every phase from one phase_on vector
+  task automatic targets_of(input bit [5:0] on, inout int tgt[PH]);
+    int n   [ 2];
+    int rank[PH];
+    n = '{0, 0};
+    for (int k = 0; k < PH; k++) begin
+      rank[k] = n[rail_of(k)];
+      if (on[k]) n[rail_of(k)]++;
+    end
+    for (int k = 0; k < PH; k++) if (on[k]) tgt[k] = offset_of(rank[k], n[rail_of(k)], rail_of(k));
+  endtask
+
+  // LS on edge at an absolute tick
+  task automatic ls_turns_on(int k, int tick);
+    m_ls[k]         = 1;
+    m_fls[k]        = int'(tick % 32);
+    m_ls_on_tick[k] = tick;
+    m_ls_mp[k]      = c_mp[k];
+    m_st[k]         = ST_LS;
+  endtask
+
+  // Advance the model from cycle m-1 to cycle m
+  task automatic model_step();
+    int base;
+    int old_st;
+    bit aoff, cbar, cut;
+
+    base  = 32 * cyc;
+
+    m_cnt = (m_cnt == PERIOD - 1) ? 0 : m_cnt + 1;
+    if (m_cnt == 0) m_pidx++;
+
+    m_tgt_d2 = m_tgt_d1;
+    m_tgt_d1 = m_tgt;
+    targets_of(in_prev.phase_on, m_tgt);
+
+    // Sample requests
+    for (int r = 0; r < RAILS; r++) begin
+      m_err[r] = 0;
+      for (int s = 0; s < n_full(r); s++)
+      if (mod_period(m_cnt + in_prev.err_adv) == offset_of(s, n_full(r), r) / 32) m_err[r] = 1;
+    end
+    m_vi = (m_cnt == walk_cycles(m_pidx % 32)) || (m_cnt == walk_cycles(m_pidx % 32) + VI_GAP);
+
+    for (int k = 0; k < PH; k++) begin
+      aoff = in_prev.all_off[rail_of(k)];
+      cbar = in_prev.crowbar[rail_of(k)];
+      cut = in_prev.oc_cut[k];
+      old_st = m_st[k];
+
+      m_pre[k] = m_due_ok && (m_cnt == mod_period(m_tgt_d2[k] / 32 - in_prev2.iph_lead)) &&
+          in_prev.phase_on[k] && (old_st != ST_OFF) && !aoff && !cbar;
+      m_req[k] = m_pre[k];
+      m_start[k] = 0;
+
+      m_hs_cut[k] = aoff || ((cut || cbar) && old_st == ST_HS);
+      if (cut) cov_cut[old_st]++;
+      if (cbar) cov_crowbar[old_st]++;
+      if (aoff) cov_all_off[old_st]++;
+
+      if (aoff) begin
+        if (m_hs[k]) begin
+          m_hs[k]  = 0;
+          m_fhs[k] = 0;
+        end
+        if (m_ls[k]) begin
+          m_ls[k]  = 0;
+          m_fls[k] = 0;
+        end
+        m_st[k]    = ST_OFF;
+        m_pend[k]  = 0;
+        m_skip[k]  = 0;
+        m_alive[k] = 0;
+      end else begin
+        case (old_st)
+          ST_OFF, ST_LS: begin
+            bit due;
+            bit ls_ok;
+            due   = m_pend[k] && (cyc >= m_latch_cyc[k] + L_LATCH) && !cbar;
+            ls_ok = (old_st == ST_OFF) || (base + s_fine[k] - m_ls_on_tick[k] >= 32 + m_ls_mp[k]);
+            if (due && ls_ok) begin
+              bit skipped;
+              skipped   = m_skip[k] || cut;
+              m_pend[k] = 0;
+              m_skip[k] = 0;
+              if (cyc > m_latch_cyc[k] + L_LATCH) cov_delayed++;
+              if (!s_on[k]) begin
+                if (old_st == ST_LS) begin
+                  m_ls[k]    = 0;
+                  m_fls[k]   = s_fine[k];
+                  m_start[k] = 1;
+                  cov_shed++;
+                end
+                m_st[k] = ST_OFF;
+              end else if (old_st == ST_LS && skipped) begin
+                cov_skip++;
+              end else begin
+                if (old_st == ST_OFF) cov_add++;
+                m_start[k]   = 1;
+                m_alive[k]   = 1;
+                c_dtlh[k]    = s_dtlh[k];
+                c_dthl[k]    = s_dthl[k];
+                c_d[k]       = s_d[k];
+                c_mp[k]      = s_mp[k];
+                c_hs_on[k]   = base + s_fine[k] + s_dtlh[k];
+                c_hs_off[k]  = c_hs_on[k] + s_d[k];
+                c_ls_on[k]   = c_hs_off[k] + s_dthl[k];
+                c_mid_cyc[k] = (c_hs_on[k] + s_d[k] / 2) / 32;
+                if (old_st == ST_LS) begin
+                  m_ls[k]  = 0;
+                  m_fls[k] = s_fine[k];
+                end
+                if (c_hs_on[k] < base + 32) begin
+                  m_hs[k]  = 1;
+                  m_fhs[k] = int'(c_hs_on[k] % 32);
+                  m_st[k]  = ST_HS;
+                end else begin
+                  m_st[k] = ST_DLH;
+                end
+                if (c_mid_cyc[k] == cyc) m_req[k] = 1;
+              end
+            end else if (old_st == ST_LS && cut) begin
+              m_skip[k] = 1;
+            end
+            if (cbar) m_pend[k] = 0;
+          end
+
+          ST_DLH: begin
+            if (cut || cbar) begin
+              m_alive[k] = 0;
+              ls_turns_on(k, base);
+            end else begin
+              if (m_alive[k] && c_mid_cyc[k] == cyc) m_req[k] = 1;
+              if (c_hs_on[k] < base + 32) begin
+                m_hs[k]  = 1;
+                m_fhs[k] = int'(c_hs_on[k] % 32);
+                m_st[k]  = ST_HS;
+              end
+            end
+            if (cbar) m_pend[k] = 0;
+          end
+
+          ST_HS: begin
+            if (cut || cbar) begin
+              m_alive[k] = 0;
+              m_hs[k]    = 0;
+              m_fhs[k]   = 0;
+              c_hs_off[k] = base;
+              c_ls_on[k] = base + c_dthl[k];
+              if (c_ls_on[k] < base + 32) ls_turns_on(k, c_ls_on[k]);
+              else m_st[k] = ST_DHL;
+            end else begin
+              if (m_alive[k] && c_mid_cyc[k] == cyc) m_req[k] = 1;
+              if (c_hs_off[k] < base + 32) begin
+                m_hs[k]    = 0;
+                m_fhs[k]   = int'(c_hs_off[k] % 32);
+                m_alive[k] = 0;
+                if (c_ls_on[k] < base + 32) ls_turns_on(k, c_ls_on[k]);
+                else m_st[k] = ST_DHL;
+              end
+            end
+            if (cbar) m_pend[k] = 0;
+          end
+
+          ST_DHL: begin
+            if (c_ls_on[k] < base + 32) ls_turns_on(k, c_ls_on[k]);
+            if (cbar) m_pend[k] = 0;
+          end
+
+          default: fail("model state out of range");
+        endcase
+      end
+
+      // Latch decided in cycle m-1 takes its snapshot
+      if (m_latch[k]) begin
+        m_pend[k]      = 1;
+        m_latch_cyc[k] = cyc - 1;
+      end
+    end
+    m_due_ok = 1;
+  endtask
+
+  // Latch decision for cycle m, from the inputs of cycle m
+  task automatic model_latch();
+    int r;
+    int d_raw, d_min, d_max;
+    for (int k = 0; k < PH; k++) begin
+      r = rail_of(k);
+      m_latch[k] = m_due_ok && (m_cnt == mod_period(m_tgt_d2[k] / 32 - L_LATCH)) && !m_pend[k] &&
+          !in_cur.all_off[r] && !in_cur.crowbar[r] && (m_st[k] != ST_OFF || in_cur.phase_on[k]);
+      if (m_latch[k]) begin
+        s_fine[k] = m_tgt_d2[k] % 32;
+        s_on[k]   = in_cur.phase_on[k];
+        s_dtlh[k] = dt_eff(in_cur.dt_lh[k], in_cur.floor_lh[k]);
+        s_dthl[k] = dt_eff(in_cur.dt_hl[k], in_cur.floor_hl[k]);
+        s_mp[k]   = in_cur.min_pulse;
+        d_raw     = in_cur.duty[r] + in_cur.trim[k];
+        d_min     = 32 + s_mp[k];
+        d_max     = TICKS - s_dtlh[k] - s_dthl[k] - d_min;
+        s_d[k]    = imin(imax(d_raw, d_min), d_max);
+        if (s_d[k] == d_min && d_raw <= d_min) cov_d_min++;
+        if (s_d[k] == d_max && d_raw >= d_max) cov_d_max++;
+        if (s_dtlh[k] == HARD || s_dthl[k] == HARD) cov_dt_hard++;
+        if (s_dtlh[k] == DT_MAX || s_dthl[k] == DT_MAX) cov_dt_max++;
+        if (in_cur.floor_lh[k] > in_cur.dt_lh[k] && in_cur.floor_lh[k] > HARD) cov_floor++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Independent edge checks on the DUT outputs
+  // ---------------------------------------------------------------------------
+  task automatic edge_checks();
+    int base;
+    int fh, fl;
+    base = 32 * cyc;
+    for (int k = 0; k < PH; k++) begin
+      fh = int'(fine_hs[5*k+:5]);
+      fl = int'(fine_ls[5*k+:5]);
+      if (gate_hs[k] && gate_ls[k]) fail($sformatf("phase %0d gates overlap", k));
+      if (in_cur.rst_n && gate_hs[k] == p_hs[k] && fh != p_fhs[k])
+        fail($sformatf("phase %0d HS code moved alone", k));
+      if (in_cur.rst_n && gate_ls[k] == p_ls[k] && fl != p_fls[k])
+        fail($sformatf("phase %0d LS code moved alone", k));
+
+      if (!gate_ls[k] && p_ls[k]) e_ls_off[k] = base + fl;
+      if (!gate_hs[k] && p_hs[k]) begin
+        e_hs_off[k] = base + fh;
+        e_dthl[k]   = in_cur.rst_n ? c_dthl[k] : HARD;
+        if (in_cur.rst_n && !m_hs_cut[k] && (e_hs_off[k] - e_hs_on[k] != c_d[k]))
+          fail($sformatf("phase %0d HS width %0d, expected %0d", k, e_hs_off[k] - e_hs_on[k], c_d[k]
+               ));
+      end
+      if (gate_hs[k] && !p_hs[k]) begin
+        e_hs_on[k] = base + fh;
+        if (e_hs_on[k] - e_ls_off[k] < c_dtlh[k] || c_dtlh[k] < HARD)
+          fail($sformatf(
+               "phase %0d LH dead time %0d below %0d", k, e_hs_on[k] - e_ls_off[k], c_dtlh[k]));
+      end
+      if (gate_ls[k] && !p_ls[k]) begin
+        if (e_hs_off[k] > -100000 && (base + fl - e_hs_off[k] < e_dthl[k] || e_dthl[k] < HARD))
+          fail($sformatf(
+               "phase %0d HL dead time %0d below %0d", k, base + fl - e_hs_off[k], e_dthl[k]));
+      end
+      p_hs[k]  = gate_hs[k];
+      p_ls[k]  = gate_ls[k];
+      p_fhs[k] = fh;
+      p_fls[k] = fl;
+    end
+
+    // Request counts per period
+    if (period && count_checks && cyc > 2 * PERIOD + first_release) begin
+      for (int r = 0; r < RAILS; r++)
+      if (per_err[r] != n_full(r))
+        fail($sformatf("rail %0d had %0d error requests in a period", r, per_err[r]));
+      if (per_vi != 2) fail($sformatf("%0d V/I requests in a period", per_vi));
+      if (vi_seen.size() == 2 && vi_seen[1] - vi_seen[0] != VI_GAP)
+        fail("V/I requests not 160 cycles apart");
+    end
+    if (period) begin
+      per_err = '{0, 0};
+      per_vi  = 0;
+      vi_seen.delete();
+    end
+    for (int r = 0; r < RAILS; r++) if (err_req[r]) per_err[r]++;
+    if (vi_req) begin
+      per_vi++;
+      vi_seen.push_back(int'(cnt));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Comparison against the model
+  // ---------------------------------------------------------------------------
+  task automatic compare();
+    if (cnt != 9'(m_cnt)) fail($sformatf("counter %0d, expected %0d", cnt, m_cnt));
+    if (period != (m_cnt == 0)) fail("period strobe");
+    if (vi_req != m_vi)
+      fail($sformatf("V/I request %0d, expected %0d at count %0d", vi_req, m_vi, m_cnt));
+    for (int r = 0; r < RAILS; r++)
+      if (err_req[r] != m_err[r])
+        fail($sformatf("rail %0d error request %0d, expected %0d", r, err_req[r], m_err[r]));
+    for (int k = 0; k < PH; k++) begin
+      if (gate_hs[k] != m_hs[k] || gate_ls[k] != m_ls[k])
+        fail($sformatf(
+             "phase %0d gates HS %0d LS %0d, expected %0d %0d (state %0d)",
+             k,
+             gate_hs[k],
+             gate_ls[k],
+             m_hs[k],
+             m_ls[k],
+             m_st[k]
+             ));
+      if (int'(fine_hs[5*k+:5]) != m_fhs[k])
+        fail($sformatf("phase %0d HS code %0d, expected %0d", k, fine_hs[5*k+:5], m_fhs[k]));
+      if (int'(fine_ls[5*k+:5]) != m_fls[k])
+        fail($sformatf("phase %0d LS code %0d, expected %0d", k, fine_ls[5*k+:5], m_fls[k]));
+      if (int'(state[3*k+:3]) != m_st[k])
+        fail($sformatf("phase %0d state %0d, expected %0d", k, state[3*k+:3], m_st[k]));
+      if (start[k] != m_start[k])
+        fail($sformatf("phase %0d start %0d, expected %0d", k, start[k], m_start[k]));
+      if (latch[k] != m_latch[k])
+        fail($sformatf("phase %0d latch %0d, expected %0d", k, latch[k], m_latch[k]));
+      if (iph_req[k] != m_req[k] || iph_pre[k] != m_pre[k])
+        fail($sformatf(
+             "phase %0d current request %0d pre %0d, expected %0d %0d",
+             k,
+             iph_req[k],
+             iph_pre[k],
+             m_req[k],
+             m_pre[k]
+             ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  function automatic int rnd(int lo, int hi);
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  function automatic bit chance(int per_thousand);
+    return $urandom_range(999) < per_thousand;
+  endfunction
+
+  function automatic bit [5:0] lowest_on();
+    bit [5:0] v;
+    v = '0;
+    for (int r = 0; r < RAILS; r++) for (int i = 0; i < n_want[r]; i++) v[first_phase(r)+i] = 1'b1;
+    return v;
+  endfunction
+
+  task automatic defaults();
+    in_cur.rst_n = 1;
+    in_cur.duty  = '{3000, 4000};
+    for (int k = 0; k < PH; k++) begin
+      in_cur.trim[k]     = 0;
+      in_cur.dt_lh[k]    = 205;
+      in_cur.dt_hl[k]    = 205;
+      in_cur.floor_lh[k] = 0;
+      in_cur.floor_hl[k] = 0;
+    end
+    n_want           = '{n_full(0), n_full(1)};
+    in_cur.phase_on  = lowest_on();
+    in_cur.all_off   = '0;
+    in_cur.crowbar   = '0;
+    in_cur.oc_cut    = '0;
+    in_cur.min_pulse = 32;
+    in_cur.err_adv   = 48;
+    in_cur.iph_lead  = 24;
+  endtask
+
+  function automatic int edge_duty();
+    case ($urandom_range(
+        5
+    ))
+      0: return rnd(0, 80);
+      1: return rnd(9500, 10240);
+      2: return rnd(10240, 16383);
+      3: return rnd(200, 400);
+      default: return rnd(0, 16383);
+    endcase
+  endfunction
+
+  function automatic int edge_dt();
+    case ($urandom_range(
+        4
+    ))
+      0: return 0;
+      1: return 205;
+      2: return rnd(206, 255);
+      default: return rnd(0, 255);
+    endcase
+  endfunction
+
+  task automatic random_commands(int rate);
+    for (int r = 0; r < RAILS; r++) if (chance(rate)) in_cur.duty[r] = edge_duty();
+    for (int k = 0; k < PH; k++) begin
+      if (chance(rate)) in_cur.trim[k] = chance(300) ? (chance(500) ? 511 : -512) : rnd(-512, 511);
+      if (chance(rate)) in_cur.dt_lh[k] = edge_dt();
+      if (chance(rate)) in_cur.dt_hl[k] = edge_dt();
+      if (chance(rate / 2)) in_cur.floor_lh[k] = edge_dt();
+      if (chance(rate / 2)) in_cur.floor_hl[k] = edge_dt();
+    end
+    if (chance(rate / 4)) in_cur.min_pulse = chance(300) ? 0 : (chance(300) ? 255 : rnd(0, 255));
+  endtask
+
+  task automatic random_counts(int rate, bit boundary_only);
+    if (boundary_only && m_cnt != PERIOD - 1) return;
+    for (int r = 0; r < RAILS; r++) if (chance(rate)) n_want[r] = rnd(0, n_full(r));
+    in_cur.phase_on = lowest_on();
+  endtask
+
+  // Held pulse of random length on all_off or crowbar
+  task automatic rail_pulse(bit is_crowbar, int rate);
+    if (pulse_left > 0) begin
+      pulse_left--;
+      if (pulse_left == 0) begin
+        in_cur.all_off = '0;
+        in_cur.crowbar = '0;
+      end
+    end else if (chance(rate)) begin
+      int r;
+      r          = rnd(0, RAILS - 1);
+      pulse_left = chance(500) ? rnd(1, 3) : rnd(4, 400);
+      if (is_crowbar) in_cur.crowbar[r] = 1'b1;
+      else in_cur.all_off[r] = 1'b1;
+    end
+  endtask
+
+  task automatic stimulus();
+    int t;
+    t = cyc - first_release;
+    in_cur.oc_cut = '0;
+    case (test_name)
+      "dpwm_basic": begin
+        if (m_cnt == 150 && t > 4 * PERIOD) in_cur.duty[0] = rnd(1000, 8000);
+        if (m_cnt == 150 && t > 4 * PERIOD) in_cur.duty[1] = rnd(1000, 8000);
+      end
+      "dpwm_clamp": begin
+        random_commands(8);
+      end
+      "dpwm_random": begin
+        random_commands(20);
+        random_counts(2, 0);
+        for (int k = 0; k < PH; k++) in_cur.oc_cut[k] = chance(2);
+        if (chance(2)) in_cur.err_adv = rnd(0, 255);
+        if (chance(2)) in_cur.iph_lead = rnd(0, 255);
+        rail_pulse(chance(500), 1);
+      end
+      "dpwm_shed": begin
+        random_commands(3);
+        if (chance(10)) in_cur.duty[rnd(0, RAILS-1)] = rnd(9000, 16383);
+        if (m_cnt == PERIOD - 1 && chance(300)) begin
+          for (int r = 0; r < RAILS; r++) n_want[r] = rnd(0, n_full(r));
+          in_cur.phase_on = lowest_on();
+        end
+        random_counts(1, 0);
+      end
+      "dpwm_oc_cut": begin
+        random_commands(3);
+        random_counts(30, 1);
+        for (int k = 0; k < PH; k++) begin
+          int st_now;
+          st_now           = int'(state[3*k+:3]);
+          in_cur.oc_cut[k] = chance((st_now == ST_DLH || st_now == ST_DHL) ? 60 : 8);
+        end
+      end
+      "dpwm_crowbar": begin
+        random_commands(3);
+        random_counts(20, 1);
+        rail_pulse(1, 3);
+      end
+      "dpwm_all_off": begin
+        random_commands(3);
+        random_counts(20, 1);
+        rail_pulse(0, 3);
+      end
+      "dpwm_reset": begin
+        random_commands(5);
+        random_counts(20, 1);
+        for (int k = 0; k < PH; k++) in_cur.oc_cut[k] = chance(1);
+        if (!in_cur.rst_n) begin
+          if (chance(400)) in_cur.rst_n = 1;
+        end else if (t > 2 * PERIOD && chance(1)) begin
+          in_cur.rst_n = 0;
+          cov_reset++;
+        end
+      end
+      "dpwm_vi_walk": begin
+        if (m_cnt == 10) in_cur.duty[0] = rnd(500, 9000);
+      end
+      default: fail("unknown test");
+    endcase
+    for (int r = 0; r < RAILS; r++) begin
+      int n;
+      n = 0;
+      for (int i = 0; i < n_full(r); i++) n += in_cur.phase_on[first_phase(r)+i];
+      cov_n_seen[r][n] = 1;
+    end
+  endtask
+
+  task automatic apply();
+    rst_n = in_cur.rst_n;
+    for (int r = 0; r < RAILS; r++) duty[14*r+:14] = 14'(in_cur.duty[r]);
+    for (int k = 0; k < PH; k++) begin
+      trim[10*k+:10]   = 10'(in_cur.trim[k]);
+      dt_lh[8*k+:8]    = 8'(in_cur.dt_lh[k]);
+      dt_hl[8*k+:8]    = 8'(in_cur.dt_hl[k]);
+      floor_lh[8*k+:8] = 8'(in_cur.floor_lh[k]);
+      floor_hl[8*k+:8] = 8'(in_cur.floor_hl[k]);
+    end
+    phase_on  = in_cur.phase_on;
+    all_off   = in_cur.all_off[RAILS-1:0];
+    crowbar   = in_cur.crowbar[RAILS-1:0];
+    oc_cut    = in_cur.oc_cut;
+    min_pulse = 8'(in_cur.min_pulse);
+    err_adv   = 8'(in_cur.err_adv);
+    iph_lead  = 8'(in_cur.iph_lead);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End-of-test requirements
+  // ---------------------------------------------------------------------------
+  task automatic need(bit ok, string what);
+    if (!ok) fail($sformatf("coverage not reached: %s", what));
+  endtask
+
+  task automatic final_checks();
+    case (test_name)
+      "dpwm_clamp": begin
+        need(cov_d_min > 0, "duty at Dmin");
+        need(cov_d_max > 0, "duty at Dmax");
+        need(cov_dt_hard > 0, "dead time at the hard floor");
+        need(cov_dt_max > 0, "dead time at 205");
+        need(cov_floor > 0, "floor above command");
+      end
+      "dpwm_shed": begin
+        need(cov_delayed > 0, "delayed start");
+        need(cov_shed > 0, "phase shed");
+        need(cov_add > 0, "phase added");
+        for (int r = 0; r < RAILS; r++)
+        for (int n = 0; n <= n_full(r); n++)
+        need(cov_n_seen[r][n], $sformatf("rail %0d N=%0d", r, n));
+      end
+      "dpwm_oc_cut": begin
+        for (int s = ST_OFF; s <= ST_DHL; s++)
+        need(cov_cut[s] > 0, $sformatf("cut in state %0d", s));
+        need(cov_skip > 0, "skipped cycle");
+      end
+      "dpwm_crowbar":
+      for (int s = ST_OFF; s <= ST_DHL; s++)
+        need(cov_crowbar[s] > 0, $sformatf("crowbar in state %0d", s));
+      "dpwm_all_off":
+      for (int s = ST_OFF; s <= ST_DHL; s++)
+        need(cov_all_off[s] > 0, $sformatf("all-off in state %0d", s));
+      "dpwm_reset": need(cov_reset > 2, "reset in mid-cycle");
+      "dpwm_vi_walk": need(walk_ok >= 2, "two full walks");
+      default: ;
+    endcase
+  endtask
+
+  task automatic walk_check();
+    int v;
+    int last;
+    if (!vi_req || int'(cnt) >= VI_GAP) return;
+    v = int'(cnt);
+    if (walk_first.size() > 0) begin
+      last = walk_first[$];
+      if (v < last) begin
+        if (v != 0) fail("V/I walk does not restart at the slot start");
+        if (last < (RAILS == 1 ? 50 : 37)) fail("V/I walk does not cross the slot");
+        if (walk_wrap >= 0 && walk_first.size() - walk_wrap != 32)
+          fail("V/I walk does not repeat every 32 periods");
+        walk_wrap = walk_first.size();
+        walk_ok++;
+      end else if (v - last < 1 || v - last > 2) begin
+        fail($sformatf("V/I walk step %0d", v - last));
+      end
+    end
+    walk_first.push_back(v);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main loop
+  // ---------------------------------------------------------------------------
+  // Reset falls after time zero so the asynchronous reset sees an edge
+  initial begin
+    rst_n = 1'b1;
+    #0.5;
+    rst_n = 1'b0;
+    #0.5;
+    if (enable) begin
+      if (!$value$plusargs("TEST=%s", test_name)) test_name = "dpwm_basic";
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      if (!$value$plusargs("PERIODS=%d", periods)) periods = 300;
+      if (!$value$plusargs("DEBUG=%d", debug_phase)) debug_phase = -1;
+      void'($urandom(seed));
+      defaults();
+      in_cur.rst_n = 0;
+      in_prev      = in_cur;
+      in_prev2     = in_cur;
+      apply();
+      model_reset();
+      cyc           = 0;
+      first_release = 4;
+      pulse_left    = 0;
+      walk_ok       = 0;
+      walk_wrap     = -1;
+      count_checks  = (test_name != "dpwm_random") && (test_name != "dpwm_reset");
+      for (int k = 0; k < PH; k++) begin
+        e_hs_off[k] = -100000;
+        e_ls_off[k] = -100000;
+        e_hs_on[k]  = -100000;
+      end
+
+      forever begin
+        @(posedge clk);
+        #0.2;
+        cyc++;
+        in_prev2 = in_prev;
+        in_prev  = in_cur;
+        if (in_prev.rst_n) model_step();
+
+        if (cyc == first_release) in_cur.rst_n = 1;
+        if (cyc > first_release) stimulus();
+        apply();
+        if (!in_cur.rst_n) model_reset();
+        model_latch();
+
+        @(negedge clk);
+        if (debug_phase >= 0)
+          $display(
+              "%0d cnt=%0d st=%0d/%0d hs=%0d ls=%0d fl=%0d cut=%0d pend=%0d skip=%0d latch=%0d start=%0d",
+              cyc,
+              cnt,
+              state[3*debug_phase+:3],
+              m_st[debug_phase],
+              gate_hs[debug_phase],
+              gate_ls[debug_phase],
+              fine_ls[5*debug_phase+:5],
+              in_prev.oc_cut[debug_phase],
+              m_pend[debug_phase],
+              m_skip[debug_phase],
+              latch[debug_phase],
+              start[debug_phase]
+          );
+        compare();
+        edge_checks();
+        if (test_name == "dpwm_vi_walk") walk_check();
+        if (cyc > first_release + periods * PERIOD) begin
+          final_checks();
+          if (!failed) $display("TEST %s PASSED", test_name);
+          $finish;
+        end
+        if (cyc > WATCHDOG) fail("watchdog");
+      end
+    end
+  end
+
+endmodule
