@@ -19,8 +19,8 @@ counted in ticks, and one period is 10,240 ticks.
 Two builds ship from one source. The six-phase build (``bvr_vrc_6p``) regulates
 one rail with phases 0 to 5. The 4+2 build (``bvr_vrc_4p2``) regulates rail A
 with phases 0 to 3 and rail B with phases 4 and 5. Both wrap ``bvr_top`` with
-its ``RAILS`` parameter set to 1 or 2. Per-rail port vectors hold rail 0 in
-their least significant element.
+its ``RAILS`` parameter set to 1 or 2. Per-rail port vectors hold rail 0
+(rail A) in their least significant element.
 
 The fixed quantities of the time base are listed below.
 
@@ -94,7 +94,8 @@ where ``fine`` is the code presented with the new level. The absolute time of an
 edge in ticks is therefore 32 times the index of the clock edge plus its fine
 code, and every dead time and offset in this document is measured on that
 scale. A gate output changes at most once per clock cycle, and a fine code
-changes only together with its gate.
+changes only together with its gate. A gate turned off by all-off or by a cut
+carries fine code 0.
 
 2.3 ADC channels
 ----------------
@@ -102,22 +103,35 @@ changes only together with its gate.
 Every ADC channel uses the same request and valid protocol. The block pulses a
 request for one cycle. The converter returns exactly one valid pulse with its
 data some cycles later. A valid pulse that arrives with no conversion
-outstanding is ignored. A request that finds the previous conversion of its
-channel still outstanding ends the old one as stale. The input-voltage and
+outstanding is ignored. A valid in the same cycle as a new request answers the
+old conversion. A request that finds the previous conversion of its channel
+still outstanding ends the old one as stale. The input-voltage and
 input-current requests are always issued in the same cycle.
 
-The table below gives the request schedule of each channel.
+The table below gives the request schedule of each channel, with ``cnt`` the
+period counter (section 3) and ``C`` the coarse part (offset >> 5) of a phase's
+start.
 
 =====================  ====================================================
 Channel                Requests
 =====================  ====================================================
-Error, per rail        One per phase slot of the rail's full phase count,
-                       ``ERR_ADV`` cycles ahead of the slot start
-Phase current          Two per period for each switching phase: a pre-start
-                       sample ``IPH_LEAD`` cycles ahead of the phase start and
-                       a mid-pulse sample at the middle of the high-side pulse
-Input V and I          Two per period, 160 cycles apart, at instants that walk
-                       across one phase slot over 32 periods
+Error, per rail        One per slot of the rail's full phase count at
+                       ``cnt = (floor(slot offset / 32) - ERR_ADV) mod 320``.
+                       Slot cycles are 0, 53, 106, 160, 213 and 266 in the
+                       six-phase build, and 0, 80, 160, 240 (rail A) and
+                       40, 200 (rail B) in the 4+2 build.
+Phase current,         ``cnt = (C - IPH_LEAD) mod 320`` for a phase that is
+pre-start              switching, with no all-off or crowbar in the cycle
+                       before
+Phase current,         The cycle that holds tick ``t0 + DT_LH + floor(D/2)``
+mid-pulse              of the actual start, dropped when the pulse was cut
+                       earlier. A mid-pulse request that meets a pre-start
+                       request is merged into one request.
+Input V and I          ``cnt = w`` and ``cnt = w + 160`` with
+                       ``w = floor(5p / 3)`` (six-phase) or ``w = floor(5p / 4)``
+                       (4+2), where ``p`` counts periods since reset modulo 32.
+                       The request due in the cycle reset is released is not
+                       issued.
 =====================  ====================================================
 
 The verification environment assumes converters that answer within 16 cycles.
@@ -146,10 +160,11 @@ rank 0 on rail A starts exactly on the period boundary with fine code 0.
 
 After a change of the active count ``N`` at a period boundary, each phase
 applies its new offset at its own next start. A start that arrives before the
-low-side minimum on-time of the previous cycle has elapsed is delayed until it
-has, and the phase's later starts follow the new offset. A shed phase ends its
-current cycle with LS on and goes to OFF at its next start. An added phase
-leaves OFF at its first start.
+low-side minimum on-time of the previous cycle has elapsed is delayed by whole
+cycles, keeping its fine code, to the first cycle in which its tick is at least
+the previous LS-on tick plus ``32 + MIN_PULSE``. The phase's later starts
+follow the new offset. A shed phase drops LS at its next start and stays OFF
+with no HS pulse. An added phase leaves OFF at its first start.
 
 4. Switching Cycle
 ==================
@@ -171,8 +186,9 @@ LS on      t0 + DT_LH + D + DT_HL
 =========  ========================================
 
 ``DT_LH`` and ``DT_HL`` are the effective dead times of the phase, each
-``max(command, floor register, hard floor)``. ``D`` is the rail's duty command
-plus the phase's sharing trim, clamped to ``[Dmin, Dmax]`` with
+``max(command, floor register, hard floor)`` and at most 205. ``D`` is the
+rail's duty command plus the phase's sharing trim, clamped to ``[Dmin, Dmax]``
+with
 
 ``Dmin = 32 + MIN_PULSE`` and ``Dmax = 10240 - DT_LH - DT_HL - (32 + MIN_PULSE)``.
 
@@ -182,11 +198,13 @@ The high-side on-time therefore equals ``D`` whatever the dead times.
 ------------
 
 All inputs of a cycle (rail duty command, phase trim, dead-time commands,
-floors and offset) are sampled together ``L_LATCH`` cycles before the cycle's
-nominal start, and the edges are computed from that snapshot in a pipeline.
-``L_LATCH`` is a fixed constant of the design given in section 12. A write, an
-optimizer move or a floor raise that arrives after the latch takes effect from
-the following cycle, and a dead interval in progress is never shortened.
+floors and offset) are sampled together ``L_LATCH = 5`` cycles before the
+cycle's nominal start (``bvr_dpwm_latch`` is high at ``cnt = (C - 5) mod 320``
+and ``bvr_dpwm_start`` at ``cnt = C``), and the edges are computed from that
+snapshot in a pipeline of three more register stages. A write, an optimizer
+move or a floor raise that arrives after the latch takes effect from the
+following cycle, and a dead interval in progress is never shortened. A change
+of ``bvr_seq_phase_on`` reaches the latch decision 3 cycles later.
 
 4.3 Interruptions
 -----------------
@@ -201,15 +219,22 @@ Event                       Effect
 Cycle-by-cycle overcurrent  In DEAD_LH the phase returns to LS_ON at once. In
 (``oc_cut``)                HS_ON the high side turns off at once and LS on
                             follows one DT_HL later. In LS_ON after the
-                            cycle's LS on edge, the next cycle of the phase is
-                            skipped (LS stays on through it).
+                            cycle's LS-on edge, or in the cycle of the start
+                            decision, the next cycle of the phase is skipped
+                            (LS stays on through it, no start pulse).
 All-off (rail fault)        Both gates of every phase of the rail go low at
-                            the next clock edge and stay low.
+                            the next clock edge and stay low. All-off wins
+                            over the crowbar.
 OV crowbar (rail fault)     HS_ON ends through DEAD_HL into LS_ON, DEAD_LH
                             returns to LS_ON at once, and LS stays on with no
-                            new start until the fault is cleared.
+                            latch and no new start until the fault is cleared.
 Reset                       Both gates of every phase go low asynchronously.
 ==========================  =================================================
+
+The pre-start phase-current sample answers a request ``IPH_LEAD`` cycles before
+the start. When it is above ``OC_LIMIT`` it arrives while the phase waits in
+LS_ON, so the next pulse is skipped. This holds the current near the limit in
+every cycle even when the output is shorted at high duty.
 
 5. Sample Front End
 ===================
@@ -220,12 +245,15 @@ Reset                       Both gates of every phase go low asynchronously.
 Each channel applies, in order, a stuck check, a range check and an optional
 median-of-three to the raw code. A sample is rejected when it is out of range
 (below ``MIN`` or above ``MAX``, signed for error and phase current, unsigned
-for input V and I) or stuck (it completes a run of ``STUCK`` identical raw codes
-or continues one, with ``STUCK`` = 0 disabling the check). A conversion that does
-not return within ``STALE`` cycles of its request is also a reject. A rejected
-sample is replaced by the channel's last good output, and the channel still
-delivers one output sample for every request. When the median is enabled, the
-output is the median of the last three accepted codes.
+for input V and I) or stuck. A sample is stuck when it completes or continues a
+run of ``STUCK`` identical answered codes, with ``STUCK`` = 0 disabling the
+check and runs saturating at 255. A conversion that does not return in cycles
+R+1 to R+STALE after its request R is stale in cycle R+STALE (``STALE`` = 0
+acts as 1), and a stale sample neither breaks nor extends a run. A rejected or
+stale sample is replaced by the channel's last good output, and the channel
+delivers one output sample for every request. With the median enabled, the
+output is the median of the last three accepted codes, and the newest code
+passes unfiltered until two earlier codes have been accepted.
 
 A full-scale error code is valid data and is rejected only by the range
 registers. The stuck check is enabled by default on the phase-current and
@@ -237,7 +265,8 @@ input-current channels only.
 The error of rail ``r`` is scaled by ``K = round(16 * N_full / N_active)`` from a
 constant table, which keeps the loop crossover when phases are shed. The scaled
 error is a 16-bit signed value with 4 fractional bits, so ``K = 16`` at full
-phase count. The table below gives ``K``.
+phase count. ``K`` is 16 when ``N_active`` is 0 or above ``N_full``. The table
+below gives ``K``.
 
 =========  ===  ===  ===  ===  ===  ===
 N_full     N=1  N=2  N=3  N=4  N=5  N=6
@@ -251,20 +280,29 @@ N_full     N=1  N=2  N=3  N=4  N=5  N=6
 -----------------------------
 
 While a rail is running (soft start or regulation), two conditions on its error
-channel latch a rail fault. A stale error conversion latches ERR_STALE. A
+channel raise a rail fault. A stale error conversion raises ERR_STALE. A
 nonzero error code that repeats unchanged on more than ``FROZEN`` consecutive
-samples latches ERR_FROZEN, because a real loop cannot hold a constant nonzero
-error for longer than its settling time. ``FROZEN`` = 0 disables the check.
+answered samples raises ERR_FROZEN, because a working loop cannot hold a
+constant nonzero error for longer than its settling time. ``FROZEN`` = 0
+disables the check.
 
-5.4 Counters
-------------
+5.4 Outputs and counters
+------------------------
 
-Every channel counts its rejects in a saturating 16-bit counter (channel 0 and 1
-error, 2 to 7 phase current, 8 input voltage, 9 input current). The rejects of
-input V and I are also counted per estimator window for the window flags.
+The scaled error reaches the compensator 2 cycles after the port valid. The raw
+phase-current sample is available 1 cycle after the port valid for the
+cycle-by-cycle overcurrent check, and the checked sample 2 cycles after it.
+Every channel counts its rejects (stale included) in a saturating 16-bit
+counter: channel 0 and 1 are the error channels, 2 to 7 the phase currents,
+8 input voltage and 9 input current. A counter clear meeting a reject leaves
+the count at 1. The rejects of input V and I are also counted per estimator
+window.
 
 6. Compensator
 ==============
+
+6.1 Filter
+----------
 
 The compensator runs once per error sample of a rail. With ``e[n]`` the scaled
 error and ``u[n]`` the output in ticks with 8 fractional bits (24-bit signed),
@@ -273,24 +311,40 @@ error and ``u[n]`` the output in ticks with 8 fractional bits (24-bit signed),
 
 with 16-bit signed coefficients, full-precision products and sum, an
 arithmetic right shift that rounds toward minus infinity, and a clamp to
-``[UMIN * 256, UMAX * 256]``. The clamped value enters the history, which is the
-anti-windup. The rail's duty command is ``u[n] >> 8``. The error is output minus
-set point, so a positive error must reduce the duty.
+``[UMIN * 256, UMAX * 256]`` that tests the lower bound first. The clamped value
+enters the history, which is the anti-windup. The rail's duty command is
+``u[n] >> 8``. The error is output minus set point, so a positive error reduces
+the duty. Software must keep ``UMIN <= UMAX``.
 
 While a rail is not running, its history is held at zero and its duty command
-is zero.
+is zero, and samples of that rail still in the pipeline are dropped.
+
+6.2 Timing
+----------
+
+One multiplier is shared by both rails. The fast path computes
+``B0 e[n] + P[n]`` as soon as a sample arrives, and the partial sum
+``P[n+1]`` is computed in the background once ``u[n]`` is known. The duty
+command register holds the new value 5 cycles after the scaled error, which is
+7 cycles after the port valid. When both rails present a sample in one cycle,
+rail A goes first and rail B takes one cycle more. Samples of one rail must be
+at least 24 cycles apart.
+
+6.3 Banks
+---------
 
 Each rail has one live bank (six coefficients and ``SHIFT``). Software writes
 the shadow bank and sets the rail's bit in ``COMMIT``. At the next period
 boundary the commit is armed, and the live bank is copied from the shadow bank
-at the next start of the rail's partial-sum computation, so one update never
-mixes two banks. The ``COMMIT`` bit reads 1 until the copy has happened.
-Shadow writes made while a commit is pending are copied if they land before the
-copy. Software should wait for the bit to clear before writing the bank again.
+in the cycle the rail's next duty command is first held, which starts the next
+partial-sum computation. One update therefore never mixes two banks. While the
+rail is not running, an armed commit is copied at once. The ``COMMIT`` bit reads
+1 until the copy has happened. Shadow writes made while a commit is pending are
+copied if they land before the copy, so software should wait for the bit to
+clear before writing the bank again.
 
-The latency from the cycle in which ``bvr_err_vld_i`` is high to the cycle in
-which the rail's duty command register holds the new value is given in
-section 12. The requirement is at most 24 cycles.
+The reset bank regulates the six-phase rail at 0.8 V with a crossover near
+175 kHz and a phase margin near 52 degrees.
 
 7. Balance and Protection
 =========================
@@ -298,21 +352,32 @@ section 12. The requirement is at most 24 cycles.
 7.1 Current sharing
 -------------------
 
-Once per period, for each switching phase ``k`` of rail ``r`` with ``N`` active
-phases, the sharing loop integrates ``N * I_k - sum(I)`` over the rail's active
-phases, using the latest filtered mid-pulse samples. The trim is the integral
-shifted right by ``SHARE_SHIFT``, negated and clamped to ``+-TRIM_LIMIT`` ticks,
-and the integral is held within the range that gives that limit. The trims of a
-rail sum to about zero. A shed phase has its trim cleared.
+Once per period, for each switching phase ``k`` of a rail with ``N`` switching
+phases, the sharing loop forms ``d_k = N * I_k - sum(I)`` over the rail's
+switching phases from the latest filtered mid-pulse samples and integrates it.
+The trim is
+
+``trim_k = -clamp((integral_k >>> SHARE_SHIFT) + (d_k >>> SHARE_PSHIFT), TRIM_LIMIT)``
+
+in signed ticks, with the integral held within ``+-(TRIM_LIMIT << SHARE_SHIFT)``
+and ``TRIM_LIMIT`` at most 511. The proportional term damps the loop, because
+the phase current already integrates its trim. The trims of a rail sum to about
+zero. A phase that stops switching, or a rail that is not running, has its
+integral and trim cleared. New trims are visible 7 cycles after the period
+boundary.
+
+The rail current (``IRAIL``) is the sum of the latest filtered mid-pulse samples
+of the rail's switching phases, in 100 mA, updated 3 cycles after each period
+boundary.
 
 7.2 Faults
 ----------
 
 The table below gives the detection and response for every fault. Faults latch
 per rail in the ``FAULTr`` register and are cleared by writing one. Once every
-cause bit of a rail is clear, the rail restarts from soft start if it is
-enabled. Stage-fault and shoot-through flags count only after they have been
-seen high on 2 consecutive cycles after the synchronizer.
+cause bit of a rail is clear, the rail returns to OFF and restarts from soft
+start if it is enabled. Stage-fault and shoot-through flags count only after
+they have been seen high on 2 consecutive cycles after the synchronizer.
 
 =======================  ======================================  ==========================
 Event                    Detection                               Response
@@ -324,15 +389,21 @@ Overcurrent, persistent  Filtered sample above ``OC_LIMIT`` in    Rail fault OC,
 Overvoltage              Error above ``OV_THR`` on 2 consecutive  Rail fault OV, crowbar
                          samples
 Undervoltage             Error below ``UV_THR`` on ``UV_COUNT``   Rail fault UV, all off
-                         consecutive samples, in regulation
+                         consecutive samples, in REGULATE
 Stage fault              Qualified flag of any phase of the rail  Rail fault STAGE, all off
 Error ADC stale          Section 5.3                             Rail fault ERR_STALE, all off
 Error ADC frozen         Section 5.3                             Rail fault ERR_FROZEN, all off
 Shoot-through            Qualified flag, one event per rising     Back-off and floor raise
                          edge                                    (section 9), counted, IRQ
-Shoot-through at 205     Every edge to be backed off already     Rail fault SHOOT, all off
-                         has its floor at 205
+Shoot-through at 205     Both floors of the phase already at     Rail fault SHOOT, all off
+                         205                                     
 =======================  ======================================  ==========================
+
+Every cause latches in SOFT_START and REGULATE. A stage fault also latches in
+OFF and FAULT. The other causes are ignored in OFF and FAULT, so an undervoltage
+behind an OV crowbar cannot turn the crowbar into all-off. A rail in FAULT is
+all-off unless OV is its only cause, in which case it is crowbarred.
+``OC_PERSIST`` = 0 and ``UV_COUNT`` = 0 act as 1.
 
 8. Sequencer
 ============
@@ -340,18 +411,20 @@ Shoot-through at 205     Every edge to be backed off already     Rail fault SHOO
 Each rail has the states OFF, SOFT_START, REGULATE and FAULT. A rail is enabled
 when its pin and its ``CTRL.RAIL_EN`` bit are both high. Enabling an idle rail
 starts soft start, in which the set-point code rises from 0 by 1 mV every
-``SLEW`` periods to ``TARGET`` with all of the rail's phases switching, and the
-rail enters REGULATE when the code reaches the target. In REGULATE the code
-follows later changes of ``TARGET`` at the same slew. Disabling a rail returns it
-to OFF, and its phases stop at their next starts.
+``SLEW`` periods to ``TARGET`` with all of the rail's phases switching
+(``SLEW`` = 0 acts as 1). The rail enters REGULATE in the cycle after the code
+reaches the target, and in REGULATE the code follows later changes of
+``TARGET`` at the same slew. Disabling a rail returns it to OFF with a code of
+0, and its phases stop at their next starts.
 
-In REGULATE the active count ``N`` is chosen at each period boundary. A nonzero
-``FORCE_N`` forces it (clamped to ``[1, N_full]``). Otherwise, with ``AUTO`` set,
-the rail current filtered over 16 periods sets it. One phase is added when the
-filtered current exceeds ``N * ADD_THR``, and one phase is shed after the
-filtered current has stayed below ``(N - 1) * SHED_THR`` for ``DWELL`` periods.
-All phases are added at once when the error leaves ``+-ERR_BAND``. With ``AUTO``
-clear and ``FORCE_N`` zero, all phases switch.
+The active count ``N`` changes only at period boundaries. It is 0 in OFF and
+FAULT and ``N_full`` in SOFT_START. In REGULATE a nonzero ``FORCE_N`` forces it
+(clamped to ``[1, N_full]``). Otherwise, with ``AUTO`` set, the rail current
+filtered as ``acc += IRAIL - (acc >>> 4)`` sets it. One phase is added when the
+filtered current exceeds ``N * ADD_THR``, and one phase is shed after it has
+stayed below ``(N - 1) * SHED_THR`` for ``DWELL`` periods. All phases are added
+at once when the error leaves ``+-ERR_BAND``. With ``AUTO`` clear and
+``FORCE_N`` zero, all phases switch.
 
 9. Dead-Time Store
 ==================
@@ -359,53 +432,183 @@ clear and ``FORCE_N`` zero, all phases switch.
 The store holds the 12 live dead times and the 12 floor registers. Every value
 it hands the DPWM is clamped to ``[max(floor, hard floor), 205]``. Floors
 saturate at 205 whether written or raised. Hardware only raises floors, and
-software can lower them.
+software can lower them. Live values and floors change only at period
+boundaries.
 
-Each rail has four load bands selected by its per-period rail current with
-thresholds ``THR1 < THR2 < THR3`` and hysteresis ``HYST``. The band rises from
-``b`` to ``b + 1`` when the current exceeds ``THR(b+1) + HYST`` and falls when it
-drops below ``THR(b) - HYST``. On a band change, every edge of the rail loads
-the table entry of its band and edge type, clamped to its floors. A dead-time
-write from software (``DT_CMD``) loads that phase's two edges at the next period
-boundary.
+Each rail has four load bands selected by its rail current with thresholds
+``THR1 < THR2 < THR3`` and hysteresis ``HYST``. The band moves up past ``THRk``
+when the current exceeds ``THRk + HYST`` and down when it falls below
+``THRk - HYST``, so one large step can cross several bands at once. On a band
+change every edge of the rail loads its learned optimum for the new band when
+one is valid, and otherwise the table entry of the band and edge type, clamped
+to its floors. A dead-time write from software (``DT_CMD``) loads that phase's
+two edges at the next period boundary.
 
-A qualified shoot-through event on phase ``i`` backs off both edges of phase
-``i`` by ``BACKOFF`` ticks at the next period boundary (saturating at 205) and
-raises each edge's floor to its live value at the flag plus ``BACKOFF``,
-saturated at 205.
+A qualified shoot-through event on phase ``i`` backs off edges of phase ``i`` by
+``BACKOFF`` ticks at the next period boundary (saturating at 205) and raises
+each backed-off edge's floor to its live value at the flag plus ``BACKOFF``,
+saturated at 205. The edges backed off are those of phase ``i`` that the
+running optimizer group holds shorter than their A setting, or both edges when
+no group is running or the group shortened neither. When both floors of the
+phase are already at 205, a rail fault is raised instead.
 
 Where events meet at one period boundary on one edge, they are applied in the
-order band load, software ``DT_CMD`` write, software ``FLOOR`` write,
-shoot-through back-off and floor raise. A raise therefore always survives a
-software floor write in the same period.
+order optimizer move, band load, software ``DT_CMD`` write, software ``FLOOR``
+write, shoot-through back-off and floor raise. A load is clamped to the floor
+that stands after the software floor write of the same boundary, so one update
+can lower a floor and write a value below the old one. A raise always survives
+a software floor write in the same period.
 
-10. Registers
+10. Input Power Estimator
+=========================
+
+10.1 Groups and windows
+-----------------------
+
+The estimator measures input power over a group of four windows A1, B1, B2 and
+A2, each ``W = 32 (WIN + 1)`` periods long and each preceded by ``SETTLE``
+periods that are not accumulated. A group starts at the first period boundary
+after the optimizer's start is accepted. The optimizer applies the B setting at
+the boundary where B1's settle starts and returns to A where A2's settle
+starts. Every window holds ``2W`` products of 12 x 12 bits in a 35-bit sum. The
+V and I sample instants walk across one phase slot over 32 periods, so the
+remaining ripple averages out over every window. While no group runs, the
+estimator runs back-to-back monitor windows of ``W`` periods with the same
+flags, so the optimizer can see a clean window pass.
+
+10.2 Statistics
+---------------
+
+From the window sums, ``dP = B1 + B2 - A1 - A2`` and
+``Z = A1 - 3 B1 + 3 B2 - A2`` are formed exactly, shifted right arithmetically
+by 8 and saturated to ``+-(2^23 - 1)``. ``Z`` is free of the level, of the A-to-B
+step and of linear and quadratic drift, and its variance is five times that of
+``dP``. With the truncated values, the running variance is
+``V <- V + floor((Z^2 - V) / 2^VAR_SHIFT)``, a 46-bit value updated only by clean
+groups. The verdict compares ``5 dP^2`` with ``k^2 V``, using ``V`` from before
+the update and ``k = K / 16``. It is "B better" when ``dP < 0`` and
+``5 dP^2 > k^2 V``, "A better" when ``dP > 0`` and the same holds, and
+inconclusive otherwise. The verdict is ready 43 cycles after the boundary that
+ends A2. ``V`` reads ``VAR_INIT`` after reset and after a write to
+``PE_VAR_INIT`` goes live, until the next clean group.
+
+10.3 Window flags
+-----------------
+
+A window is flagged by any of the events below inside its settle or
+accumulated periods, or by its reject or load test. A group with a flagged
+window yields no verdict and leaves ``V`` unchanged. A rail that stays OFF or in
+FAULT for the whole window adds no flag.
+
+=========================  ===================================================
+Source                     Condition
+=========================  ===================================================
+Error band                 Error sample of a rail in REGULATE with
+                           ``|error| > ERR_BAND``
+Rail state                 Any state change, or any rail in SOFT_START
+Phase count, load band     Any change
+Shoot-through, DT_CMD and  Any event or write
+FLOOR writes
+Rejects                    Window input V and I rejects above ``REJ_LIMIT``
+Load                       Window rail-current sum differs from the previous
+                           window's by more than ``LOAD_DELTA x W``
+=========================  ===================================================
+
+A1, and the first monitor window after reset or an abort, have no previous
+window for the load test.
+
+11. Dead-Time Optimizer
+=======================
+
+11.1 Decisions
+--------------
+
+The optimizer serves a rail that has been in REGULATE for ``OPT_SETTLE``
+periods, with ``OPT_EN`` set. A decision perturbs exactly one edge group and
+runs one estimator group. The rail first runs common mode, alternating between
+the group of all HL edges and the group of all LH edges of its switching
+phases. Once both edge types are converged, it runs per-phase trim, with each
+switching edge as its own group in turn, and trim then keeps running as
+tracking. In the 4+2 build the regulating rails take turns, one group per
+decision, and a rail that is OFF or in FAULT gets no turn.
+
+The group's B setting is A moved by one step in the current direction (the
+first direction is shorter), clamped to the edge's effective floor and 205.
+When the clamp leaves B equal to A, the group is skipped and its direction
+reverses, with no estimator group. The step follows the rules below.
+
+============================================  =================================
+Verdict                                       Step and setting
+============================================  =================================
+B better, same direction as the last accept   B becomes A, step doubles (up to
+                                              ``MAX_STEP``)
+B better, otherwise                           B becomes A
+A better                                      Direction reverses, step halves
+                                              (down to 1)
+Inconclusive, before the group's first        Step doubles (up to ``MAX_STEP``)
+accept or reversal
+Inconclusive, afterwards                      No change
+============================================  =================================
+
+Every accepted value is also written to the rail's current band as a learned
+optimum and marked valid. A group is converged after ``CONV_R`` decisions in a
+row with no accept, counting from (and including) its first reversal. A rail
+reports converged when it is in trim and every switching edge's group has
+converged, and the bit can drop again during tracking.
+
+11.2 Freeze and abort
+---------------------
+
+While the estimator's current window is flagged, the optimizer holds A and
+starts no new group until one window has closed clean. B is not applied while
+frozen, and a B already applied is replaced by A at the next boundary. A
+flagged group yields no decision, and the same group is retried. Clearing
+``OPT_EN``, the rail leaving REGULATE, or a band change aborts the group,
+restores A and resets the rail's group state (start step, direction shorter,
+common mode from HL). A shoot-through event also aborts the running group after
+its back-off (section 9).
+
+12. Registers
 =============
 
-10.1 Access
+12.1 Access
 -----------
 
 The register block is an APB4 slave with zero wait states in normal running.
-``PREADY`` is low while the block is in reset, including the cycles in which
-the reset synchronizer still holds the internal reset after ``rst_n`` is
-released, and the read data reloads on every access cycle with ``PREADY`` low.
-An access to an unmapped address or a write to a read-only register completes
-with ``PSLVERR`` and has no effect. Write strobes are honoured byte by byte.
+The address is decoded and read data is taken in the setup cycle. ``PREADY`` is
+low while the block is in reset, including the cycles in which the reset
+synchronizer still holds the internal reset after ``rst_n`` is released, and it
+goes high in the cycle after the internal reset releases. The read data reloads
+on every access cycle with ``PREADY`` low, so a transfer held across the release
+completes one cycle later with reset data. An access to an unmapped or
+misaligned address or a write to a read-only register completes with
+``PSLVERR`` and has no effect. Write strobes are honoured byte by byte on every
+writable register, and a write with no strobe set has no effect.
 
 Writes to configuration registers land in shadow copies and move to the live
-copies at the next period boundary. Reads return the shadow value, and
-``STATUS.UPDATE_PENDING`` is set from a shadow write until that boundary.
-``IRQ_ENABLE``, the write-one-to-clear registers, ``COMMIT`` and ``CNT_CLEAR``
-act at once.
+copies in the period-boundary cycle, visible from the next cycle. A write that
+completes in the boundary cycle goes live at the following boundary. Reads
+return the shadow value, and ``STATUS.UPDATE_PENDING`` is set from a shadow
+write until it goes live. Coefficient writes do not set it, because they have
+their own commit. ``IRQ_ENABLE``, ``LEARN_SEL``, the write-one-to-clear
+registers, ``COMMIT`` and ``CNT_CLEAR`` act at once. A ``COMMIT`` write while a
+commit is armed is ignored.
 
-Where a software clear and a hardware set of one status bit meet in one cycle,
-the set wins.
+Where a software clear and a hardware set of one status or fault bit meet in one
+cycle, the set wins. Where a software ``FLOOR`` write and a shoot-through raise
+meet at one boundary, the order of section 9 applies.
 
-10.2 Map
+The interrupt output comes from a flop and is high in the cycle after the event
+that sets an enabled ``IRQ_STATUS`` bit.
+
+12.2 Map
 --------
 
-The registers are listed below. Rail registers sit at ``0x100 + 0x40 r`` plus
-the offset given. Phase registers sit at their base plus ``4 p``.
+The registers are listed below. Rail registers sit at ``0x100 + 0x40 r`` plus the
+offset given. Phase registers sit at their base plus ``4 p``. In the six-phase
+build every rail-1 register (``FAULT1``, the rail-1 block, the rail-1 table
+entries and ``REJ_CNT`` of channel 1) is unmapped, and rail-1 bits of shared
+registers read 0.
 
 ==========  ================  ======  ===========  ==============================================
 Address     Name              Access  Reset        Fields
@@ -413,7 +616,7 @@ Address     Name              Access  Reset        Fields
 0x000       ID                RO      0x42565243   Block identifier
 0x004       BUILD             RO      build        [3:0] phases, [7:4] rails, [11:8] rail A phases,
                                                    [15:12] rail B phases
-0x008       CTRL              RW      0x3          [1:0] RAIL_EN per rail
+0x008       CTRL              RW      0x1 or 0x3   [1:0] RAIL_EN, one bit per rail
 0x00C       STATUS            RO      0            [1:0] rail 0 state, [3:2] rail 1 state,
                                                    [6:4] rail 0 N, [10:8] rail 1 N,
                                                    [16] UPDATE_PENDING, [17] commit pending 0,
@@ -426,14 +629,15 @@ Address     Name              Access  Reset        Fields
                                                    [6] SHOOT
 0x01C       FAULT1            W1C     0            Rail 1 causes, as FAULT0
 0x020       COMMIT            W1S     0            [1:0] coefficient commit per rail
-0x024       CNT_CLEAR         W1P     0            [0] clears every counter
+0x024       CNT_CLEAR         W1P     0            [0] clears every counter, reads 0
 0x028       PWM_CFG           RW      0x00183020   [7:0] MIN_PULSE ticks, [15:8] ERR_ADV cycles,
                                                    [23:16] IPH_LEAD cycles
 0x02C       COMP_CLAMP        RW      0x20000040   [13:0] UMIN ticks, [29:16] UMAX ticks
 0x030       PROT_OC           RW      0x00080190   [9:0] OC_LIMIT, [19:16] OC_PERSIST
 0x034       PROT_VOLT         RW      0x0008CE32   [7:0] OV_THR, [15:8] UV_THR (signed codes),
                                                    [23:16] UV_COUNT
-0x038       SHARE             RW      0x01000006   [3:0] SHARE_SHIFT, [25:16] TRIM_LIMIT
+0x038       SHARE             RW      0x01000016   [3:0] SHARE_SHIFT, [7:4] SHARE_PSHIFT,
+                                                   [25:16] TRIM_LIMIT
 0x03C       DT_CFG            RW      0x08         [7:0] BACKOFF ticks
 0x040       FE_ERR_RANGE      RW      0x7F80       [7:0] MIN, [15:8] MAX (signed)
 0x044       FE_ERR_CFG        RW      0x400000     [0] MEDIAN, [15:8] STUCK, [23:16] STALE
@@ -444,6 +648,26 @@ Address     Name              Access  Reset        Fields
 0x058       FE_VIN_CFG        RW      0x400001     [0] MEDIAN, [15:8] STUCK, [23:16] STALE
 0x05C       FE_IIN_RANGE      RW      0x0FFF0000   [11:0] MIN, [27:16] MAX
 0x060       FE_IIN_CFG        RW      0x404001     [0] MEDIAN, [15:8] STUCK, [23:16] STALE
+0x080       OPT_CTRL          RW      0x40100400   [0] OPT_EN, [15:8] CONV_R, [23:16] START_STEP,
+                                                   [31:24] MAX_STEP
+0x084       OPT_SETTLE        RW      0x100        [15:0] periods in REGULATE before optimizing
+0x088       PE_CFG            RW      0x30040807   [4:0] WIN, [15:8] SETTLE, [19:16] VAR_SHIFT,
+                                                   [31:24] K (4 fractional bits)
+0x08C       PE_VAR_INIT       RW      0x01000000   [31:0] variance reset value
+0x090       PE_LIMITS         RW      0x00140008   [15:0] REJ_LIMIT, [25:16] LOAD_DELTA (100 mA)
+0x094       LEARN_SEL         RW      0            [4:0] {band, phase} select for LEARN
+0x098       LEARN             RO      0            [7:0] LH, [15:8] HL, [16] LH valid, [17] HL valid
+0x09C       OPT_STATUS        RO      --           [1:0] converged per rail, [12:8] group,
+                                                   [23:16] step
+0x0A0       OPT_DECISIONS     RO      0            [15:0] decisions taken
+0x0A4       PE_DP             RO      0            dP of the last group, signed
+0x0A8       PE_Z              RO      0            Z of the last group, signed
+0x0AC       PE_VAR_LO         RO      VAR_INIT     V bits 31:0
+0x0B0       PE_VAR_HI         RO      0            [13:0] V bits 45:32
+0x0B4       PE_STATUS         RO      0            [1:0] last verdict (1 B better, 2 A better),
+                                                   [2] last group flagged, [3] busy,
+                                                   [4] current window flagged
+0x0B8       PHASE_STATE       RO      0            [17:0] gate state, 3 bits per phase
 +0x00       VSET              RW      0x00010320   [9:0] TARGET mV, [23:16] SLEW periods per mV
 +0x04       SHED              RW      0x400000     [2:0] FORCE_N, [8] AUTO, [23:16] DWELL periods
 +0x08       SHED_THR          RW      0x00640096   [9:0] ADD_THR, [25:16] SHED_THR (100 mA)
@@ -455,7 +679,7 @@ Address     Name              Access  Reset        Fields
 +0x20       BAND_THR01        RW      0x015E0096   [12:0] THR1, [28:16] THR2 (100 mA)
 +0x24       BAND_THR2H        RW      0x00140258   [12:0] THR3, [28:16] HYST
 +0x28       DUTY              RO      0            [13:0] duty command, [17:16] load band
-+0x2C       IRAIL             RO      0            [12:0] rail current, last period (signed)
++0x2C       IRAIL             RO      0            [12:0] rail current, last period
 0x200 + 4p  DT_LIVE           RO      0x0000CDCD   [7:0] DT_LH, [15:8] DT_HL live,
                                                    [23:16] LH floor, [31:24] HL floor
 0x220 + 4p  DT_CMD            RW      0xCDCD       [7:0] DT_LH, [15:8] DT_HL command
@@ -466,29 +690,38 @@ Address     Name              Access  Reset        Fields
 0x334 + 4p  SHOOT_CNT         RO      0            [15:0] shoot-through events of phase p
 ==========  ================  ======  ===========  ==============================================
 
-11. Reset
+The reset bank of the coefficient registers is the one of section 6.3 and is
+listed in the C register header.
+
+13. Reset
 =========
 
 There is one clock domain and one reset. ``rst_n`` asserts the internal reset
 asynchronously and releases it through a two-flop synchronizer. Reset drives
-every gate low at once, clears every state machine, counter, history and latched
-fault, and loads every register with its reset value. The APB port accepts no
-transfer while the internal reset is held (``PREADY`` low).
+every gate low at once, clears every state machine, counter, history, learned
+optimum and latched fault, and loads every register with its reset value. The
+APB port accepts no transfer while the internal reset is held (``PREADY`` low).
 
-12. Timing Constants
+14. Timing Constants
 ====================
 
 The constants below are fixed by the design and are used by the reference model.
 
-=========================  =========  =========================================
-Constant                   Value      Meaning
-=========================  =========  =========================================
-L_LATCH                    tbd        Cycles from latch to nominal phase start
-Front-end latency          2          Port valid to scaled error valid
-Error-to-duty latency      tbd        Port valid to duty command register
-=========================  =========  =========================================
+===============================  =========  ===================================
+Constant                         Value      Meaning
+===============================  =========  ===================================
+L_LATCH                          5          Cycles from latch to nominal start
+Front-end latency                2          Port valid to scaled error valid
+Compensator latency              5          Scaled error valid to duty register
+Error-to-duty latency            7          Port valid to duty register (8 for
+                                            rail B when both rails sample in
+                                            one cycle)
+Overcurrent cut                  2          Port valid to ``oc_cut``
+Rail current                     3          Period boundary to ``IRAIL`` valid
+Trim                             7          Period boundary to new trims
+===============================  =========  ===================================
 
-13. Observation Points
+15. Observation Points
 ======================
 
 The nets of ``bvr_top`` listed below carry values that the ports do not show
@@ -499,6 +732,7 @@ meanings are part of this specification.
 Net                        Width     Meaning
 =========================  ========  ==========================================
 bvr_dpwm_period            1         High in the period-boundary cycle
+bvr_dpwm_cnt               9         Period counter
 bvr_dpwm_latch             6         High in the cycle a phase latches its inputs
 bvr_dpwm_start             6         High in the cycle of a phase's LS-off edge
 bvr_comp_duty              14R       Duty command register per rail
@@ -509,4 +743,6 @@ bvr_opt_floor_lh, _hl      48 each   Live floor registers
 bvr_seq_state              2R        Rail state (section 8)
 bvr_seq_phase_on           6         Phase switching enables
 bvr_seq_nactive            3R        Active phase count per rail
+bvr_pe_verdict_vld         1         High in the cycle a verdict is ready
+bvr_pe_verdict             2         Verdict code
 =========================  ========  ==========================================
