@@ -25,6 +25,7 @@ module bvr_frontend #(
     input wire               bvr_dpwm_vi_req_i,
     input wire [RAILS*3-1:0] bvr_seq_nactive_i,
     input wire [  RAILS-1:0] bvr_seq_run_i,
+    input wire [RAILS*2-1:0] bvr_seq_state_i,
     input wire               bvr_pe_win_start_i,
 
     // Configuration
@@ -34,6 +35,7 @@ module bvr_frontend #(
     input wire [ 7:0] bvr_regs_err_stuck_i,
     input wire [ 7:0] bvr_regs_err_stale_i,
     input wire [15:0] bvr_regs_err_frozen_i,
+    input wire [ 2:0] bvr_regs_err_soft_shift_i,
     input wire [ 9:0] bvr_regs_iph_min_i,
     input wire [ 9:0] bvr_regs_iph_max_i,
     input wire        bvr_regs_iph_med_i,
@@ -149,7 +151,7 @@ module bvr_frontend #(
         case (NFULL)
           6: begin
             case (bvr_seq_nactive_i[r*BVR_NACT_W+:BVR_NACT_W])
-              3'd1: scale = 7'd96;
+              3'd1: scale = 7'd32;
               3'd2: scale = 7'd48;
               3'd3: scale = 7'd32;
               3'd4: scale = 7'd24;
@@ -159,7 +161,7 @@ module bvr_frontend #(
           end
           4: begin
             case (bvr_seq_nactive_i[r*BVR_NACT_W+:BVR_NACT_W])
-              3'd1: scale = 7'd64;
+              3'd1: scale = 7'd21;
               3'd2: scale = 7'd32;
               3'd3: scale = 7'd21;
               default: scale = 7'd16;
@@ -167,7 +169,7 @@ module bvr_frontend #(
           end
           default: begin
             case (bvr_seq_nactive_i[r*BVR_NACT_W+:BVR_NACT_W])
-              3'd1: scale = 7'd32;
+              3'd1: scale = 7'd11;
               default: scale = 7'd16;
             endcase
           end
@@ -176,17 +178,25 @@ module bvr_frontend #(
 
       assign product = $signed(next) * $signed({1'b0, scale});
 
+      // Soft start runs at reduced gain. At full gain the loop pumps the
+      // output against the minimum-duty clamp while the set point is low.
+      wire [1:0] state = bvr_seq_state_i[r*2+:2];
+      wire soft_start = (state == BVR_RAIL_SOFT_START);
+      wire signed [BVR_ERRS_W-1:0] soft_product = $signed(product) >>> bvr_regs_err_soft_shift_i;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           err_q <= {BVR_ERRS_W{1'b0}};
         end else if (next_vld) begin
-          err_q <= product;
+          err_q <= soft_start ? soft_product : product;
         end
       end
 
       assign bvr_fe_err_o[r*BVR_ERRS_W+:BVR_ERRS_W] = err_q;
       assign bvr_fe_err_stale_o[r]                  = stale & bvr_seq_run_i[r];
-      assign bvr_fe_err_frozen_o[r]                 = frozen & bvr_seq_run_i[r];
+      // A ramp leaves a constant tracking error, so the frozen check waits
+      // for regulation.
+      assign bvr_fe_err_frozen_o[r]                 = frozen & (state == BVR_RAIL_REGULATE);
     end
   endgenerate
 

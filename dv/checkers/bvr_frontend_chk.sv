@@ -15,6 +15,8 @@ module bvr_frontend_chk #(
     input logic                bvr_dpwm_vi_req_i,
     input logic [ RAILS*3-1:0] bvr_seq_nactive_i,
     input logic [   RAILS-1:0] bvr_seq_run_i,
+    input logic [ RAILS*2-1:0] bvr_seq_state_i,
+    input logic [         2:0] bvr_regs_err_soft_shift_i,
     input logic                bvr_pe_win_start_i,
     input logic                bvr_regs_cnt_clr_i,
     input logic [   RAILS-1:0] bvr_fe_err_vld_o,
@@ -36,6 +38,9 @@ module bvr_frontend_chk #(
 
   function automatic int scale_of(int nfull, logic [2:0] nactive);
     if (nactive == 3'd0 || nactive >= 3'(nfull)) return 16;
+    // One phase switching updates its duty once a period, so its gain is held
+    // to a third of the full-count scale
+    if (nactive == 3'd1) return (32 * nfull + 3) / 6;
     return (16 * nfull + int'(nactive) / 2) / int'(nactive);
   endfunction
 
@@ -74,13 +79,28 @@ module bvr_frontend_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         in_flight >= 0 && in_flight <= MAX_IN_FLIGHT);
 
+    // Registered history, because $past in a generate loop is not reliable here
+    logic [2:0] nactive_prev;
+    logic       soft_prev;
+    logic [2:0] shift_prev;
+
+    always_ff @(posedge clk) begin
+      nactive_prev <= bvr_seq_nactive_i[r*3+:3];
+      soft_prev    <= bvr_seq_state_i[r*2+:2] == 2'd1;
+      shift_prev   <= bvr_regs_err_soft_shift_i;
+    end
+
+    function automatic int expected_scaled(int value, int scale, bit reduced, int shift);
+      int product = value * scale;
+      return reduced ? (product >>> shift) : product;
+    endfunction
+
     a_scaled :
     assert property (@(posedge clk) disable iff (!rst_n) bvr_fe_err_vld_o[r] |-> int'($signed(
         bvr_fe_err_o[r*16+:16]
-    )) == int'($signed(
-        bvr_fe_verr_o[r*8+:8]
-    )) * scale_of(
-        NFULL, $past(bvr_seq_nactive_i[r*3+:3])
+    )) == expected_scaled(
+        int'($signed(bvr_fe_verr_o[r*8+:8])), scale_of(NFULL, nactive_prev), soft_prev,
+        int'(shift_prev)
     ));
 
     a_stale_with_sample :

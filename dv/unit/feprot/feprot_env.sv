@@ -53,6 +53,7 @@ module feprot_env #(
   logic [         7:0] err_stuck;
   logic [         7:0] err_stale;
   logic [        15:0] err_frozen;
+  logic [         2:0] err_soft_shift;
   logic [         9:0] iph_min;
   logic [         9:0] iph_max;
   logic                iph_med;
@@ -126,6 +127,7 @@ module feprot_env #(
       .bvr_dpwm_vi_req_i    (vi_req),
       .bvr_seq_nactive_i    (nactive),
       .bvr_seq_run_i        (run),
+      .bvr_seq_state_i      (state),
       .bvr_pe_win_start_i   (win_start),
       .bvr_regs_err_min_i   (err_min),
       .bvr_regs_err_max_i   (err_max),
@@ -133,6 +135,7 @@ module feprot_env #(
       .bvr_regs_err_stuck_i (err_stuck),
       .bvr_regs_err_stale_i (err_stale),
       .bvr_regs_err_frozen_i(err_frozen),
+      .bvr_regs_err_soft_shift_i(err_soft_shift),
       .bvr_regs_iph_min_i   (iph_min),
       .bvr_regs_iph_max_i   (iph_max),
       .bvr_regs_iph_med_i   (iph_med),
@@ -217,6 +220,7 @@ module feprot_env #(
 
   int              cycle;
   int              nactive_last    [   RAILS];
+  logic [1:0]      state_last      [   RAILS];
   int              rej_count       [CHANNELS];
   int              win_count;
   sample_t         vin_pair_q      [       $];
@@ -279,9 +283,9 @@ module feprot_env #(
   endfunction
 
   function automatic int scale_of(int r, int n);
-    int table6[7] = '{16, 96, 48, 32, 24, 19, 16};
-    int table4[5] = '{16, 64, 32, 21, 16};
-    int table2[3] = '{16, 32, 16};
+    int table6[7] = '{16, 32, 48, 32, 24, 19, 16};
+    int table4[5] = '{16, 21, 32, 21, 16};
+    int table2[3] = '{16, 11, 16};
     int nfull = nfull_of(r);
     if (n < 1 || n > nfull) return 16;
     if (nfull == 6) return table6[n];
@@ -376,10 +380,16 @@ module feprot_env #(
       if (present) begin
         cov_err++;
         rej_now[r] = seen.rej;
-        if (sext(32'(fe_err[r*16+:16]), 16) != seen.value * scale_of(r, nactive_last[r]))
-          fail($sformatf("err%0d scaled %0d", r, sext(32'(fe_err[r*16+:16]), 16)));
+        begin
+          int scaled = seen.value * scale_of(r, nactive_last[r]);
+          if (state_last[r] == SOFT_START) scaled = scaled >>> int'(err_soft_shift);
+          if (sext(32'(fe_err[r*16+:16]), 16) != scaled)
+            fail($sformatf("err%0d scaled %0d, expected %0d", r, sext(32'(fe_err[r*16+:16]), 16),
+                           scaled));
+        end
         if (fe_err_stale[r] != (seen.stale && run[r])) fail($sformatf("err%0d stale flag", r));
-        if (fe_err_frozen[r] != (seen.frozen && run[r])) fail($sformatf("err%0d frozen flag", r));
+        if (fe_err_frozen[r] != (seen.frozen && state[r*2+:2] == REGULATE))
+          fail($sformatf("err%0d frozen flag", r));
         cov_stale += int'(fe_err_stale[r]);
         cov_frozen += int'(fe_err_frozen[r]);
       end else if (fe_err_stale[r] || fe_err_frozen[r]) begin
@@ -678,6 +688,7 @@ module feprot_env #(
     err_stuck   = ($urandom_range(1) != 0) ? 8'd5 : 8'd0;
     err_stale   = 8'd12;
     err_frozen  = 16'd6;
+    err_soft_shift = 3'($urandom_range(7));
     iph_min     = 10'(-400);
     iph_max     = 10'd400;
     iph_med     = 1'($urandom_range(1));
@@ -785,6 +796,7 @@ module feprot_env #(
       irail_expect[r] = 0;
       err_base[r]     = 0;
       nactive_last[r] = nfull_of(r);
+      state_last[r]   = 2'd0;
     end
     for (int k = 0; k < 6; k++) begin
       persist[k]      = 0;
@@ -837,7 +849,10 @@ module feprot_env #(
     while (cycle < cycles) begin
       @(negedge clk);
       cycle++;
-      for (int r = 0; r < RAILS; r++) nactive_last[r] = int'(nactive[r*3+:3]);
+      for (int r = 0; r < RAILS; r++) begin
+        nactive_last[r] = int'(nactive[r*3+:3]);
+        state_last[r]   = state[r*2+:2];
+      end
       drive();
       #1;
       check_frontend();
