@@ -42,6 +42,22 @@ module bvr_regs #(
     input wire [       159:0] bvr_fe_rej_cnt_i,
     input wire                bvr_fe_rej_evt_i,
 
+    // Estimator and optimizer status
+    input wire [     23:0] bvr_pe_dp_i,
+    input wire [     23:0] bvr_pe_z_i,
+    input wire [     45:0] bvr_pe_var_i,
+    input wire             bvr_pe_verdict_vld_i,
+    input wire [      1:0] bvr_pe_verdict_i,
+    input wire             bvr_pe_group_flag_i,
+    input wire             bvr_pe_busy_i,
+    input wire             bvr_pe_flag_i,
+    input wire [RAILS-1:0] bvr_opt_converged_i,
+    input wire [     15:0] bvr_opt_decisions_i,
+    input wire [     17:0] bvr_opt_learn_i,
+    input wire [      4:0] bvr_opt_group_i,
+    input wire [      7:0] bvr_opt_step_i,
+    input wire [     17:0] bvr_dpwm_state_i,
+
     // Live configuration
     output wire [   RAILS-1:0] bvr_regs_rail_en_o,
     output wire [         7:0] bvr_regs_min_pulse_o,
@@ -58,6 +74,7 @@ module bvr_regs #(
     output wire [         7:0] bvr_regs_uv_thr_o,
     output wire [         7:0] bvr_regs_uv_count_o,
     output wire [         3:0] bvr_regs_share_shift_o,
+    output wire [         3:0] bvr_regs_share_pshift_o,
     output wire [         9:0] bvr_regs_trim_limit_o,
     output wire [         7:0] bvr_regs_backoff_o,
     output wire [         7:0] bvr_regs_err_min_o,
@@ -66,6 +83,7 @@ module bvr_regs #(
     output wire [         7:0] bvr_regs_err_stuck_o,
     output wire [         7:0] bvr_regs_err_stale_o,
     output wire [        15:0] bvr_regs_err_frozen_o,
+    output wire [         2:0] bvr_regs_err_soft_shift_o,
     output wire [         9:0] bvr_regs_iph_min_o,
     output wire [         9:0] bvr_regs_iph_max_o,
     output wire                bvr_regs_iph_med_o,
@@ -99,7 +117,23 @@ module bvr_regs #(
     output wire [        47:0] bvr_regs_floor_hl_o,
     output wire [RAILS*64-1:0] bvr_regs_table_o,
     output wire [RAILS*39-1:0] bvr_regs_band_thr_o,
-    output wire [RAILS*13-1:0] bvr_regs_band_hyst_o
+    output wire [RAILS*13-1:0] bvr_regs_band_hyst_o,
+
+    // Estimator and optimizer configuration
+    output wire        bvr_regs_opt_en_o,
+    output wire [15:0] bvr_regs_opt_settle_o,
+    output wire [ 7:0] bvr_regs_opt_step_o,
+    output wire [ 7:0] bvr_regs_opt_step_max_o,
+    output wire [ 7:0] bvr_regs_opt_conv_o,
+    output wire [ 4:0] bvr_regs_learn_sel_o,
+    output wire [ 4:0] bvr_regs_pe_win_o,
+    output wire [ 7:0] bvr_regs_pe_settle_o,
+    output wire [ 3:0] bvr_regs_pe_var_shift_o,
+    output wire [ 7:0] bvr_regs_pe_k_o,
+    output wire [31:0] bvr_regs_pe_var_init_o,
+    output wire        bvr_regs_pe_var_load_o,
+    output wire [15:0] bvr_regs_pe_rej_limit_o,
+    output wire [ 9:0] bvr_regs_pe_load_delta_o
 );
 
 
@@ -110,9 +144,9 @@ module bvr_regs #(
   // ===========================================================================
   // Register families
   // ===========================================================================
-  localparam integer GLOBALS = 16;
+  localparam integer GLOBALS = 21;
   localparam integer RAIL_SELS = 14;
-  localparam integer WSEL_W = GLOBALS + RAILS * RAIL_SELS + 2 * BVR_PHASES + RAILS + 4;
+  localparam integer WSEL_W = GLOBALS + RAILS * RAIL_SELS + 2 * BVR_PHASES + RAILS + 5;
 
   // Global configuration words
   localparam integer G_CTRL = 0;
@@ -131,6 +165,11 @@ module bvr_regs #(
   localparam integer G_FE_VIN_CFG = 13;
   localparam integer G_FE_IIN_RANGE = 14;
   localparam integer G_FE_IIN_CFG = 15;
+  localparam integer G_OPT_CTRL = 16;
+  localparam integer G_OPT_SETTLE = 17;
+  localparam integer G_PE_CFG = 18;
+  localparam integer G_PE_VAR_INIT = 19;
+  localparam integer G_PE_LIMITS = 20;
 
   // Build identification
   localparam integer SPLIT_A_PHASES = 4;
@@ -173,7 +212,12 @@ module bvr_regs #(
         G_FE_VIN_RANGE:  global_addr = BVR_REG_FE_VIN_RANGE;
         G_FE_VIN_CFG:    global_addr = BVR_REG_FE_VIN_CFG;
         G_FE_IIN_RANGE:  global_addr = BVR_REG_FE_IIN_RANGE;
-        default:         global_addr = BVR_REG_FE_IIN_CFG;
+        G_FE_IIN_CFG:    global_addr = BVR_REG_FE_IIN_CFG;
+        G_OPT_CTRL:      global_addr = BVR_REG_OPT_CTRL;
+        G_OPT_SETTLE:    global_addr = BVR_REG_OPT_SETTLE;
+        G_PE_CFG:        global_addr = BVR_REG_PE_CFG;
+        G_PE_VAR_INIT:   global_addr = BVR_REG_PE_VAR_INIT;
+        default:         global_addr = BVR_REG_PE_LIMITS;
       endcase
     end
   endfunction
@@ -189,10 +233,16 @@ module bvr_regs #(
         G_SHARE:         global_mask = BVR_MASK_SHARE;
         G_DT_CFG:        global_mask = BVR_MASK_DT_CFG;
         G_FE_ERR_RANGE:  global_mask = BVR_MASK_FE_ERR_RANGE;
+        G_FE_ERR_CFG:    global_mask = BVR_MASK_FE_ERR_CFG;
         G_FE_ERR_FROZEN: global_mask = BVR_MASK_FE_FROZEN;
         G_FE_IPH_RANGE:  global_mask = BVR_MASK_FE_IPH_RANGE;
         G_FE_VIN_RANGE:  global_mask = BVR_MASK_FE_VI_RANGE;
         G_FE_IIN_RANGE:  global_mask = BVR_MASK_FE_VI_RANGE;
+        G_OPT_CTRL:      global_mask = BVR_MASK_OPT_CTRL;
+        G_OPT_SETTLE:    global_mask = BVR_MASK_OPT_SETTLE;
+        G_PE_CFG:        global_mask = BVR_MASK_PE_CFG;
+        G_PE_VAR_INIT:   global_mask = BVR_MASK_PE_VAR_INIT;
+        G_PE_LIMITS:     global_mask = BVR_MASK_PE_LIMITS;
         default:         global_mask = BVR_MASK_FE_CFG;
       endcase
     end
@@ -216,7 +266,12 @@ module bvr_regs #(
         G_FE_VIN_RANGE:  global_reset = BVR_RESET_FE_VI_RANGE;
         G_FE_VIN_CFG:    global_reset = BVR_RESET_FE_VIN_CFG;
         G_FE_IIN_RANGE:  global_reset = BVR_RESET_FE_VI_RANGE;
-        default:         global_reset = BVR_RESET_FE_IIN_CFG;
+        G_FE_IIN_CFG:    global_reset = BVR_RESET_FE_IIN_CFG;
+        G_OPT_CTRL:      global_reset = BVR_RESET_OPT_CTRL;
+        G_OPT_SETTLE:    global_reset = BVR_RESET_OPT_SETTLE;
+        G_PE_CFG:        global_reset = BVR_RESET_PE_CFG;
+        G_PE_VAR_INIT:   global_reset = BVR_RESET_PE_VAR_INIT;
+        default:         global_reset = BVR_RESET_PE_LIMITS;
       endcase
     end
   endfunction
@@ -240,6 +295,7 @@ module bvr_regs #(
   // ===========================================================================
   reg               ready_q;
   reg  [      31:0] rdata_q;
+  reg               learn_read_q;
   reg               error_q;
   reg  [WSEL_W-1:0] wsel_q;
 
@@ -259,7 +315,10 @@ module bvr_regs #(
     {8{bvr_pstrb_i[3]}}, {8{bvr_pstrb_i[2]}}, {8{bvr_pstrb_i[1]}}, {8{bvr_pstrb_i[0]}}
   };
 
-  assign bvr_prdata_o = rdata_q;
+  // LEARN is taken from the optimizer in the access phase rather than the
+  // setup phase, because its readback flop lags a LEARN_SEL write by one cycle
+  // and a read may be set up in the cycle right after that write.
+  assign bvr_prdata_o = learn_read_q ? {{(32 - BVR_LEARN_W) {1'b0}}, bvr_opt_learn_i} : rdata_q;
   assign bvr_pready_o = ready_q;
   assign bvr_pslverr_o = error_q & ready_q;
 
@@ -285,6 +344,9 @@ module bvr_regs #(
   wire [      BVR_IRQ_W-1:0] irq_status;
   wire [      BVR_IRQ_W-1:0] irq_enable;
   wire [          RAILS-1:0] commit_read;
+  wire [               31:0] opt_status_word;
+  wire [               31:0] pe_status_word;
+  wire [BVR_LEARN_SEL_W-1:0] learn_sel;
 
   // Write selects, registered in the setup phase
   wire [        GLOBALS-1:0] wsel_global;
@@ -296,10 +358,11 @@ module bvr_regs #(
   wire                       wsel_irq_enable;
   wire                       wsel_commit;
   wire                       wsel_cnt_clear;
+  wire                       wsel_learn_sel;
 
   assign {wsel_global, wsel_rail, wsel_dt_cmd, wsel_floor,
           wsel_fault, wsel_irq_status, wsel_irq_enable, wsel_commit,
-          wsel_cnt_clear} = wsel_q;
+          wsel_cnt_clear, wsel_learn_sel} = wsel_q;
 
   // ===========================================================================
   // Address decode and read mux
@@ -312,6 +375,8 @@ module bvr_regs #(
   reg                      hit_irq_enable;
   reg                      hit_commit;
   reg                      hit_cnt_clear;
+  reg                      hit_learn_sel;
+  reg                      hit_learn;
   reg                      hit_read_only;
   reg     [          31:0] read_word;
 
@@ -329,6 +394,8 @@ module bvr_regs #(
     hit_irq_enable = 1'b0;
     hit_commit     = 1'b0;
     hit_cnt_clear  = 1'b0;
+    hit_learn_sel  = 1'b0;
+    hit_learn      = 1'b0;
     hit_read_only  = 1'b0;
     read_word      = 32'd0;
 
@@ -364,6 +431,48 @@ module bvr_regs #(
       BVR_REG_OC_CNT: begin
         hit_read_only = 1'b1;
         read_word     = {16'd0, bvr_prot_oc_cnt_i} << BVR_COUNT_LSB;
+      end
+
+      // Optimizer and estimator
+      BVR_REG_LEARN_SEL: begin
+        hit_learn_sel = 1'b1;
+        read_word     = {{(32 - BVR_LEARN_SEL_W) {1'b0}}, learn_sel};
+      end
+      BVR_REG_LEARN: begin
+        hit_read_only = 1'b1;
+        hit_learn     = 1'b1;
+      end
+      BVR_REG_OPT_STATUS: begin
+        hit_read_only = 1'b1;
+        read_word     = opt_status_word;
+      end
+      BVR_REG_OPT_DECISIONS: begin
+        hit_read_only = 1'b1;
+        read_word     = {16'd0, bvr_opt_decisions_i} << BVR_OPT_DECISIONS_LSB;
+      end
+      BVR_REG_PE_DP: begin
+        hit_read_only = 1'b1;
+        read_word     = {{8{bvr_pe_dp_i[BVR_PE_CONTRAST_W-1]}}, bvr_pe_dp_i} << BVR_PE_CONTRAST_LSB;
+      end
+      BVR_REG_PE_Z: begin
+        hit_read_only = 1'b1;
+        read_word     = {{8{bvr_pe_z_i[BVR_PE_CONTRAST_W-1]}}, bvr_pe_z_i} << BVR_PE_CONTRAST_LSB;
+      end
+      BVR_REG_PE_VAR_LO: begin
+        hit_read_only = 1'b1;
+        read_word     = bvr_pe_var_i[BVR_WORD_W-1:0];
+      end
+      BVR_REG_PE_VAR_HI: begin
+        hit_read_only = 1'b1;
+        read_word     = {18'd0, bvr_pe_var_i[BVR_PE_VAR_W-1:BVR_PE_VAR_HI_LSB]};
+      end
+      BVR_REG_PE_STATUS: begin
+        hit_read_only = 1'b1;
+        read_word     = pe_status_word;
+      end
+      BVR_REG_PHASE_STATE: begin
+        hit_read_only = 1'b1;
+        read_word     = {14'd0, bvr_dpwm_state_i} << BVR_PHASE_STATE_LSB;
       end
       default: ;
     endcase
@@ -430,25 +539,29 @@ module bvr_regs #(
     hit_irq_status,
     hit_irq_enable,
     hit_commit,
-    hit_cnt_clear
+    hit_cnt_clear,
+    hit_learn_sel
   };
   assign mapped = hit_read_only | (|hit_write);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= 1'b0;
-      rdata_q <= 32'd0;
-      error_q <= 1'b0;
-      wsel_q  <= {WSEL_W{1'b0}};
+      ready_q      <= 1'b0;
+      rdata_q      <= 32'd0;
+      learn_read_q <= 1'b0;
+      error_q      <= 1'b0;
+      wsel_q       <= {WSEL_W{1'b0}};
     end else begin
       ready_q <= 1'b1;
       if (apb_capture) begin
-        rdata_q <= read_word;
-        error_q <= ~mapped | (bvr_pwrite_i & hit_read_only);
-        wsel_q  <= hit_write & {WSEL_W{bvr_pwrite_i}};
+        rdata_q      <= read_word;
+        learn_read_q <= hit_learn & ~bvr_pwrite_i;
+        error_q      <= ~mapped | (bvr_pwrite_i & hit_read_only);
+        wsel_q       <= hit_write & {WSEL_W{bvr_pwrite_i}};
       end else begin
-        error_q <= 1'b0;
-        wsel_q  <= {WSEL_W{1'b0}};
+        learn_read_q <= 1'b0;
+        error_q      <= 1'b0;
+        wsel_q       <= {WSEL_W{1'b0}};
       end
     end
   end
@@ -634,15 +747,18 @@ module bvr_regs #(
   // ===========================================================================
   // Status
   // ===========================================================================
-  reg [31:0] status_comb;
+  reg     [31:0] status_comb;
+  integer        rail;
 
+  // The loop index is private to this block, because a shared one reads as
+  // multiply driven in Yosys.
   always @* begin
     status_comb = 32'd0;
-    for (r = 0; r < RAILS; r = r + 1) begin
-      status_comb[BVR_STATUS_STATE_LSB+BVR_STATUS_STATE_STEP*r+:2] = bvr_seq_state_i[r*2+:2];
-      status_comb[BVR_STATUS_N_LSB+BVR_STATUS_N_STEP*r+:BVR_NACT_W] =
-          bvr_seq_nactive_i[r*BVR_NACT_W+:BVR_NACT_W];
-      status_comb[BVR_STATUS_COMMIT_LSB+r] = commit_read[r];
+    for (rail = 0; rail < RAILS; rail = rail + 1) begin
+      status_comb[BVR_STATUS_STATE_LSB+BVR_STATUS_STATE_STEP*rail+:2] = bvr_seq_state_i[rail*2+:2];
+      status_comb[BVR_STATUS_N_LSB+BVR_STATUS_N_STEP*rail+:BVR_NACT_W] =
+          bvr_seq_nactive_i[rail*BVR_NACT_W+:BVR_NACT_W];
+      status_comb[BVR_STATUS_COMMIT_LSB+rail] = commit_read[rail];
     end
     status_comb[BVR_STATUS_UPDATE_PENDING] = update_pending_q;
   end
@@ -667,6 +783,7 @@ module bvr_regs #(
   assign bvr_regs_uv_thr_o = global_live[G_PROT_VOLT*32+BVR_VOLT_UV_THR_LSB+:BVR_ERR_W];
   assign bvr_regs_uv_count_o = global_live[G_PROT_VOLT*32+BVR_VOLT_UV_COUNT_LSB+:BVR_BYTE_FIELD_W];
   assign bvr_regs_share_shift_o = global_live[G_SHARE*32+BVR_SHARE_SHIFT_LSB+:BVR_NIBBLE_FIELD_W];
+  assign bvr_regs_share_pshift_o = global_live[G_SHARE*32+BVR_SHARE_PSHIFT_LSB+:BVR_NIBBLE_FIELD_W];
   assign bvr_regs_trim_limit_o = global_live[G_SHARE*32+BVR_SHARE_TRIM_LIMIT_LSB+:BVR_TRIM_W];
   assign bvr_regs_backoff_o = global_live[G_DT_CFG*32+BVR_BACKOFF_LSB+:BVR_DT_W];
 
@@ -677,6 +794,8 @@ module bvr_regs #(
   assign bvr_regs_err_stuck_o = global_live[G_FE_ERR_CFG*32+BVR_FE_STUCK_LSB+:BVR_BYTE_FIELD_W];
   assign bvr_regs_err_stale_o = global_live[G_FE_ERR_CFG*32+BVR_FE_STALE_LSB+:BVR_BYTE_FIELD_W];
   assign bvr_regs_err_frozen_o = global_live[G_FE_ERR_FROZEN*32+BVR_FE_FROZEN_LSB+:BVR_CNT16_W];
+  assign bvr_regs_err_soft_shift_o =
+      global_live[G_FE_ERR_CFG*32+BVR_FE_SOFT_SHIFT_LSB+:BVR_FE_SOFT_SHIFT_W];
   assign bvr_regs_iph_min_o = global_live[G_FE_IPH_RANGE*32+BVR_FE_MIN_LSB+:BVR_IPH_W];
   assign bvr_regs_iph_max_o = global_live[G_FE_IPH_RANGE*32+BVR_FE_MAX_LSB+:BVR_IPH_W];
   assign bvr_regs_iph_med_o = global_live[G_FE_IPH_CFG*32+BVR_FE_MEDIAN_LSB];
@@ -692,6 +811,92 @@ module bvr_regs #(
   assign bvr_regs_iin_med_o = global_live[G_FE_IIN_CFG*32+BVR_FE_MEDIAN_LSB];
   assign bvr_regs_iin_stuck_o = global_live[G_FE_IIN_CFG*32+BVR_FE_STUCK_LSB+:BVR_BYTE_FIELD_W];
   assign bvr_regs_iin_stale_o = global_live[G_FE_IIN_CFG*32+BVR_FE_STALE_LSB+:BVR_BYTE_FIELD_W];
+
+  // Optimizer and estimator
+  assign bvr_regs_opt_en_o = global_live[G_OPT_CTRL*32+BVR_OPT_EN_LSB];
+  assign bvr_regs_opt_conv_o = global_live[G_OPT_CTRL*32+BVR_OPT_CONV_LSB+:BVR_BYTE_FIELD_W];
+  assign bvr_regs_opt_step_o = global_live[G_OPT_CTRL*32+BVR_OPT_STEP_LSB+:BVR_DT_W];
+  assign bvr_regs_opt_step_max_o = global_live[G_OPT_CTRL*32+BVR_OPT_STEP_MAX_LSB+:BVR_DT_W];
+  assign bvr_regs_opt_settle_o = global_live[G_OPT_SETTLE*32+BVR_OPT_SETTLE_LSB+:BVR_OPT_SETTLE_W];
+  assign bvr_regs_pe_win_o = global_live[G_PE_CFG*32+BVR_PE_WIN_LSB+:BVR_PE_WIN_W];
+  assign bvr_regs_pe_settle_o = global_live[G_PE_CFG*32+BVR_PE_SETTLE_LSB+:BVR_BYTE_FIELD_W];
+  assign bvr_regs_pe_var_shift_o = global_live[G_PE_CFG*32+BVR_PE_VAR_SHIFT_LSB+:BVR_NIBBLE_FIELD_W];
+  assign bvr_regs_pe_k_o = global_live[G_PE_CFG*32+BVR_PE_K_LSB+:BVR_BYTE_FIELD_W];
+  assign bvr_regs_pe_var_init_o = global_live[G_PE_VAR_INIT*32+BVR_PE_VAR_INIT_LSB+:BVR_WORD_W];
+  assign bvr_regs_pe_rej_limit_o = global_live[G_PE_LIMITS*32+BVR_PE_REJ_LIMIT_LSB+:BVR_PE_REJ_LIMIT_W];
+  assign bvr_regs_pe_load_delta_o =
+      global_live[G_PE_LIMITS*32+BVR_PE_LOAD_DELTA_LSB+:BVR_PE_LOAD_DELTA_W];
+
+  // ===========================================================================
+  // Learned-optimum select
+  // ===========================================================================
+  reg [BVR_LEARN_SEL_W-1:0] learn_sel_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      learn_sel_q <= BVR_RST_LEARN_SEL;
+    end else if (apb_write && wsel_learn_sel && bvr_pstrb_i[0]) begin
+      learn_sel_q <= bvr_pwdata_i[BVR_LEARN_SEL_W-1:0];
+    end
+  end
+
+  assign learn_sel            = learn_sel_q;
+  assign bvr_regs_learn_sel_o = learn_sel_q;
+
+  // ===========================================================================
+  // Variance reload
+  // ===========================================================================
+  // The pulse comes one cycle after the boundary, when the new PE_VAR_INIT
+  // value is already live at the estimator.
+  reg var_init_pend_q;
+  reg var_load_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      var_init_pend_q <= 1'b0;
+      var_load_q      <= 1'b0;
+    end else begin
+      var_load_q <= bvr_dpwm_period_i & var_init_pend_q;
+      if (apb_write && wsel_global[G_PE_VAR_INIT]) begin
+        var_init_pend_q <= 1'b1;
+      end else if (bvr_dpwm_period_i) begin
+        var_init_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  assign bvr_regs_pe_var_load_o = var_load_q;
+
+  // ===========================================================================
+  // Optimizer and estimator status
+  // ===========================================================================
+  reg [BVR_VERDICT_W-1:0] verdict_q;
+  reg                     group_flag_q;
+  reg [             31:0] opt_status_comb;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_q    <= {BVR_VERDICT_W{1'b0}};
+      group_flag_q <= 1'b0;
+    end else if (bvr_pe_verdict_vld_i) begin
+      verdict_q    <= bvr_pe_verdict_i;
+      group_flag_q <= bvr_pe_group_flag_i;
+    end
+  end
+
+  assign pe_status_word = ({30'd0, verdict_q} << BVR_PE_VERDICT_LSB) |
+                          ({31'd0, group_flag_q} << BVR_PE_GROUP_FLAG) |
+                          ({31'd0, bvr_pe_busy_i} << BVR_PE_BUSY) |
+                          ({31'd0, bvr_pe_flag_i} << BVR_PE_WIN_FLAG);
+
+  always @* begin
+    opt_status_comb                                     = 32'd0;
+    opt_status_comb[BVR_OPT_CONVERGED_LSB+:RAILS]       = bvr_opt_converged_i;
+    opt_status_comb[BVR_OPT_GROUP_LSB+:BVR_OPT_GROUP_W] = bvr_opt_group_i;
+    opt_status_comb[BVR_OPT_CUR_STEP_LSB+:BVR_DT_W]     = bvr_opt_step_i;
+  end
+
+  assign opt_status_word = opt_status_comb;
 
   // ===========================================================================
   // Rail banks

@@ -169,6 +169,7 @@ module bvr_top #(
   wire [7:0]                   bvr_regs_uv_thr;
   wire [7:0]                   bvr_regs_uv_count;
   wire [3:0]                   bvr_regs_share_shift;
+  wire [3:0]                   bvr_regs_share_pshift;
   wire [9:0]                   bvr_regs_trim_limit;
   wire [7:0]                   bvr_regs_backoff;
   wire [7:0]                   bvr_regs_err_min;
@@ -177,6 +178,7 @@ module bvr_top #(
   wire [7:0]                   bvr_regs_err_stuck;
   wire [7:0]                   bvr_regs_err_stale;
   wire [15:0]                  bvr_regs_err_frozen;
+  wire [2:0]                   bvr_regs_err_soft_shift;
   wire [9:0]                   bvr_regs_iph_min;
   wire [9:0]                   bvr_regs_iph_max;
   wire                         bvr_regs_iph_med;
@@ -212,8 +214,45 @@ module bvr_top #(
   wire [RAILS*3*BVR_IRAIL_W-1:0] bvr_regs_band_thr;
   wire [RAILS*BVR_IRAIL_W-1:0] bvr_regs_band_hyst;
 
-  // Estimator window start, cleared per window in the front end
+  // Input power estimator
   wire                         bvr_pe_win_start;
+  wire                         bvr_pe_apply_b;
+  wire                         bvr_pe_apply_a;
+  wire                         bvr_pe_busy;
+  wire                         bvr_pe_flag;
+  wire                         bvr_pe_win_done;
+  wire                         bvr_pe_win_flag;
+  wire                         bvr_pe_verdict_vld;
+  wire [1:0]                   bvr_pe_verdict;
+  wire                         bvr_pe_group_flag;
+  wire [23:0]                  bvr_pe_dp;
+  wire [23:0]                  bvr_pe_z;
+  wire [45:0]                  bvr_pe_var;
+
+  // Optimizer
+  wire                         bvr_opt_group_start;
+  wire                         bvr_opt_group_abort;
+  wire [RAILS-1:0]             bvr_opt_converged;
+  wire [15:0]                  bvr_opt_decisions;
+  wire [17:0]                  bvr_opt_learn;
+  wire [4:0]                   bvr_opt_group;
+  wire [7:0]                   bvr_opt_step;
+
+  // Estimator and optimizer configuration
+  wire                         bvr_regs_opt_en;
+  wire [15:0]                  bvr_regs_opt_settle;
+  wire [7:0]                   bvr_regs_opt_step;
+  wire [7:0]                   bvr_regs_opt_step_max;
+  wire [7:0]                   bvr_regs_opt_conv;
+  wire [4:0]                   bvr_regs_learn_sel;
+  wire [4:0]                   bvr_regs_pe_win;
+  wire [7:0]                   bvr_regs_pe_settle;
+  wire [3:0]                   bvr_regs_pe_var_shift;
+  wire [7:0]                   bvr_regs_pe_k;
+  wire [31:0]                  bvr_regs_pe_var_init;
+  wire                         bvr_regs_pe_var_load;
+  wire [15:0]                  bvr_regs_pe_rej_limit;
+  wire [9:0]                   bvr_regs_pe_load_delta;
 
   // ---------------------------------------------------------------------------
   // Port outputs
@@ -246,6 +285,7 @@ module bvr_top #(
       .bvr_dpwm_vi_req_i    (bvr_dpwm_vi_req),
       .bvr_seq_nactive_i    (bvr_seq_nactive),
       .bvr_seq_run_i        (bvr_seq_run),
+      .bvr_seq_state_i      (bvr_seq_state),
       .bvr_pe_win_start_i   (bvr_pe_win_start),
       .bvr_regs_err_min_i   (bvr_regs_err_min),
       .bvr_regs_err_max_i   (bvr_regs_err_max),
@@ -253,6 +293,7 @@ module bvr_top #(
       .bvr_regs_err_stuck_i (bvr_regs_err_stuck),
       .bvr_regs_err_stale_i (bvr_regs_err_stale),
       .bvr_regs_err_frozen_i(bvr_regs_err_frozen),
+      .bvr_regs_err_soft_shift_i(bvr_regs_err_soft_shift),
       .bvr_regs_iph_min_i   (bvr_regs_iph_min),
       .bvr_regs_iph_max_i   (bvr_regs_iph_max),
       .bvr_regs_iph_med_i   (bvr_regs_iph_med),
@@ -373,6 +414,7 @@ module bvr_top #(
       .bvr_regs_uv_thr_i      (bvr_regs_uv_thr),
       .bvr_regs_uv_count_i    (bvr_regs_uv_count),
       .bvr_regs_share_shift_i (bvr_regs_share_shift),
+      .bvr_regs_share_pshift_i(bvr_regs_share_pshift),
       .bvr_regs_trim_limit_i  (bvr_regs_trim_limit),
       .bvr_regs_cnt_clr_i     (bvr_regs_cnt_clr),
       .bvr_prot_oc_cut_o      (bvr_prot_oc_cut),
@@ -448,12 +490,84 @@ module bvr_top #(
       .bvr_prot_irail_vld_i  (bvr_prot_irail_vld),
       .bvr_prot_shoot_i      (bvr_prot_shoot),
       .bvr_seq_state_i       (bvr_seq_state),
+      .bvr_seq_phase_on_i    (bvr_seq_phase_on),
+      .bvr_regs_opt_en_i     (bvr_regs_opt_en),
+      .bvr_regs_opt_settle_i (bvr_regs_opt_settle),
+      .bvr_regs_opt_step_i   (bvr_regs_opt_step),
+      .bvr_regs_opt_step_max_i(bvr_regs_opt_step_max),
+      .bvr_regs_opt_conv_i   (bvr_regs_opt_conv),
+      .bvr_regs_learn_sel_i  (bvr_regs_learn_sel),
+      .bvr_pe_busy_i         (bvr_pe_busy),
+      .bvr_pe_apply_b_i      (bvr_pe_apply_b),
+      .bvr_pe_apply_a_i      (bvr_pe_apply_a),
+      .bvr_pe_flag_i         (bvr_pe_flag),
+      .bvr_pe_win_done_i     (bvr_pe_win_done),
+      .bvr_pe_win_flag_i     (bvr_pe_win_flag),
+      .bvr_pe_verdict_vld_i  (bvr_pe_verdict_vld),
+      .bvr_pe_verdict_i      (bvr_pe_verdict),
+      .bvr_pe_group_flag_i   (bvr_pe_group_flag),
       .bvr_opt_dt_lh_o       (bvr_opt_dt_lh),
       .bvr_opt_dt_hl_o       (bvr_opt_dt_hl),
       .bvr_opt_floor_lh_o    (bvr_opt_floor_lh),
       .bvr_opt_floor_hl_o    (bvr_opt_floor_hl),
       .bvr_opt_band_o        (bvr_opt_band),
-      .bvr_opt_shoot_fault_o (bvr_opt_shoot_fault)
+      .bvr_opt_shoot_fault_o (bvr_opt_shoot_fault),
+      .bvr_opt_group_start_o (bvr_opt_group_start),
+      .bvr_opt_group_abort_o (bvr_opt_group_abort),
+      .bvr_opt_converged_o   (bvr_opt_converged),
+      .bvr_opt_decisions_o   (bvr_opt_decisions),
+      .bvr_opt_learn_o       (bvr_opt_learn),
+      .bvr_opt_group_o       (bvr_opt_group),
+      .bvr_opt_step_o        (bvr_opt_step)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Input power estimator
+  // ---------------------------------------------------------------------------
+  bvr_pwrest #(
+      .RAILS (RAILS)
+  ) u_pwrest (
+      .clk                      (clk),
+      .rst_n                    (bvr_rst_n),
+      .bvr_dpwm_period_i        (bvr_dpwm_period),
+      .bvr_fe_vi_vld_i          (bvr_fe_vi_vld),
+      .bvr_fe_vin_i             (bvr_fe_vin),
+      .bvr_fe_iin_i             (bvr_fe_iin),
+      .bvr_fe_win_rej_i         (bvr_fe_win_rej),
+      .bvr_prot_irail_i         (bvr_prot_irail),
+      .bvr_prot_irail_vld_i     (bvr_prot_irail_vld),
+      .bvr_fe_err_vld_i         (bvr_fe_err_vld),
+      .bvr_fe_verr_i            (bvr_fe_verr),
+      .bvr_seq_state_i          (bvr_seq_state),
+      .bvr_seq_nactive_i        (bvr_seq_nactive),
+      .bvr_opt_band_i           (bvr_opt_band),
+      .bvr_prot_shoot_i         (bvr_prot_shoot),
+      .bvr_regs_dt_wr_i         (bvr_regs_dt_wr),
+      .bvr_regs_floor_wr_i      (bvr_regs_floor_wr),
+      .bvr_opt_group_start_i    (bvr_opt_group_start),
+      .bvr_opt_group_abort_i    (bvr_opt_group_abort),
+      .bvr_regs_pe_win_i        (bvr_regs_pe_win),
+      .bvr_regs_pe_settle_i     (bvr_regs_pe_settle),
+      .bvr_regs_pe_var_shift_i  (bvr_regs_pe_var_shift),
+      .bvr_regs_pe_k_i          (bvr_regs_pe_k),
+      .bvr_regs_pe_var_init_i   (bvr_regs_pe_var_init),
+      .bvr_regs_pe_var_load_i   (bvr_regs_pe_var_load),
+      .bvr_regs_pe_rej_limit_i  (bvr_regs_pe_rej_limit),
+      .bvr_regs_pe_load_delta_i (bvr_regs_pe_load_delta),
+      .bvr_regs_err_band_i      (bvr_regs_err_band),
+      .bvr_pe_win_start_o       (bvr_pe_win_start),
+      .bvr_pe_apply_b_o         (bvr_pe_apply_b),
+      .bvr_pe_apply_a_o         (bvr_pe_apply_a),
+      .bvr_pe_busy_o            (bvr_pe_busy),
+      .bvr_pe_flag_o            (bvr_pe_flag),
+      .bvr_pe_win_done_o        (bvr_pe_win_done),
+      .bvr_pe_win_flag_o        (bvr_pe_win_flag),
+      .bvr_pe_verdict_vld_o     (bvr_pe_verdict_vld),
+      .bvr_pe_verdict_o         (bvr_pe_verdict),
+      .bvr_pe_group_flag_o      (bvr_pe_group_flag),
+      .bvr_pe_dp_o              (bvr_pe_dp),
+      .bvr_pe_z_o               (bvr_pe_z),
+      .bvr_pe_var_o             (bvr_pe_var)
   );
 
   // ---------------------------------------------------------------------------
@@ -494,6 +608,20 @@ module bvr_top #(
       .bvr_opt_band_i         (bvr_opt_band),
       .bvr_fe_rej_cnt_i       (bvr_fe_rej_cnt),
       .bvr_fe_rej_evt_i       (bvr_fe_rej_evt),
+      .bvr_pe_dp_i            (bvr_pe_dp),
+      .bvr_pe_z_i             (bvr_pe_z),
+      .bvr_pe_var_i           (bvr_pe_var),
+      .bvr_pe_verdict_vld_i   (bvr_pe_verdict_vld),
+      .bvr_pe_verdict_i       (bvr_pe_verdict),
+      .bvr_pe_group_flag_i    (bvr_pe_group_flag),
+      .bvr_pe_busy_i          (bvr_pe_busy),
+      .bvr_pe_flag_i          (bvr_pe_flag),
+      .bvr_opt_converged_i    (bvr_opt_converged),
+      .bvr_opt_decisions_i    (bvr_opt_decisions),
+      .bvr_opt_learn_i        (bvr_opt_learn),
+      .bvr_opt_group_i        (bvr_opt_group),
+      .bvr_opt_step_i         (bvr_opt_step),
+      .bvr_dpwm_state_i       (bvr_dpwm_state),
       .bvr_regs_rail_en_o     (bvr_regs_rail_en),
       .bvr_regs_min_pulse_o   (bvr_regs_min_pulse),
       .bvr_regs_err_adv_o     (bvr_regs_err_adv),
@@ -509,6 +637,7 @@ module bvr_top #(
       .bvr_regs_uv_thr_o      (bvr_regs_uv_thr),
       .bvr_regs_uv_count_o    (bvr_regs_uv_count),
       .bvr_regs_share_shift_o (bvr_regs_share_shift),
+      .bvr_regs_share_pshift_o(bvr_regs_share_pshift),
       .bvr_regs_trim_limit_o  (bvr_regs_trim_limit),
       .bvr_regs_backoff_o     (bvr_regs_backoff),
       .bvr_regs_err_min_o     (bvr_regs_err_min),
@@ -517,6 +646,7 @@ module bvr_top #(
       .bvr_regs_err_stuck_o   (bvr_regs_err_stuck),
       .bvr_regs_err_stale_o   (bvr_regs_err_stale),
       .bvr_regs_err_frozen_o  (bvr_regs_err_frozen),
+      .bvr_regs_err_soft_shift_o(bvr_regs_err_soft_shift),
       .bvr_regs_iph_min_o     (bvr_regs_iph_min),
       .bvr_regs_iph_max_o     (bvr_regs_iph_max),
       .bvr_regs_iph_med_o     (bvr_regs_iph_med),
@@ -550,7 +680,21 @@ module bvr_top #(
       .bvr_regs_floor_hl_o    (bvr_regs_floor_hl),
       .bvr_regs_table_o       (bvr_regs_table),
       .bvr_regs_band_thr_o    (bvr_regs_band_thr),
-      .bvr_regs_band_hyst_o   (bvr_regs_band_hyst)
+      .bvr_regs_band_hyst_o   (bvr_regs_band_hyst),
+      .bvr_regs_opt_en_o      (bvr_regs_opt_en),
+      .bvr_regs_opt_settle_o  (bvr_regs_opt_settle),
+      .bvr_regs_opt_step_o    (bvr_regs_opt_step),
+      .bvr_regs_opt_step_max_o(bvr_regs_opt_step_max),
+      .bvr_regs_opt_conv_o    (bvr_regs_opt_conv),
+      .bvr_regs_learn_sel_o   (bvr_regs_learn_sel),
+      .bvr_regs_pe_win_o      (bvr_regs_pe_win),
+      .bvr_regs_pe_settle_o   (bvr_regs_pe_settle),
+      .bvr_regs_pe_var_shift_o(bvr_regs_pe_var_shift),
+      .bvr_regs_pe_k_o        (bvr_regs_pe_k),
+      .bvr_regs_pe_var_init_o (bvr_regs_pe_var_init),
+      .bvr_regs_pe_var_load_o (bvr_regs_pe_var_load),
+      .bvr_regs_pe_rej_limit_o(bvr_regs_pe_rej_limit),
+      .bvr_regs_pe_load_delta_o(bvr_regs_pe_load_delta)
   );
 
 endmodule

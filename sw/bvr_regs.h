@@ -38,6 +38,25 @@
 #define BVR_REG_FAULT(r)        (BVR_REG_FAULT0 + 4u * (uint32_t)(r))
 
 /* -----------------------------------------------------------------------------
+ * Optimizer and power estimator
+ * ----------------------------------------------------------------------------- */
+#define BVR_REG_OPT_CTRL        0x080u
+#define BVR_REG_OPT_SETTLE      0x084u
+#define BVR_REG_PE_CFG          0x088u
+#define BVR_REG_PE_VAR_INIT     0x08Cu
+#define BVR_REG_PE_LIMITS       0x090u
+#define BVR_REG_LEARN_SEL       0x094u
+#define BVR_REG_LEARN           0x098u
+#define BVR_REG_OPT_STATUS      0x09Cu
+#define BVR_REG_OPT_DECISIONS   0x0A0u
+#define BVR_REG_PE_DP           0x0A4u
+#define BVR_REG_PE_Z            0x0A8u
+#define BVR_REG_PE_VAR_LO       0x0ACu
+#define BVR_REG_PE_VAR_HI       0x0B0u
+#define BVR_REG_PE_STATUS       0x0B4u
+#define BVR_REG_PHASE_STATE     0x0B8u
+
+/* -----------------------------------------------------------------------------
  * Rail registers at base plus rail times stride plus offset
  * ----------------------------------------------------------------------------- */
 #define BVR_REG_RAIL_BASE       0x100u
@@ -158,6 +177,8 @@
 
 #define BVR_SHARE_SHIFT_SHIFT         0u
 #define BVR_SHARE_SHIFT_MASK          0x0000000Fu
+#define BVR_SHARE_PSHIFT_SHIFT        4u
+#define BVR_SHARE_PSHIFT_MASK         0x000000F0u
 #define BVR_SHARE_TRIM_LIMIT_SHIFT    16u
 #define BVR_SHARE_TRIM_LIMIT_MASK     0x03FF0000u
 
@@ -182,6 +203,8 @@
 #define BVR_FE_STUCK_MASK             0x0000FF00u
 #define BVR_FE_STALE_SHIFT            16u
 #define BVR_FE_STALE_MASK             0x00FF0000u
+#define BVR_FE_SOFT_SHIFT_SHIFT       24u
+#define BVR_FE_SOFT_SHIFT_MASK        0x07000000u
 #define BVR_FE_FROZEN_SHIFT           0u
 #define BVR_FE_FROZEN_MASK            0x0000FFFFu
 
@@ -240,6 +263,69 @@
 
 #define BVR_COUNT_MASK                0x0000FFFFu
 
+#define BVR_OPT_EN                    0x00000001u
+#define BVR_OPT_CONV_R_SHIFT          8u
+#define BVR_OPT_CONV_R_MASK           0x0000FF00u
+#define BVR_OPT_START_STEP_SHIFT      16u
+#define BVR_OPT_START_STEP_MASK       0x00FF0000u
+#define BVR_OPT_MAX_STEP_SHIFT        24u
+#define BVR_OPT_MAX_STEP_MASK         0xFF000000u
+#define BVR_OPT_SETTLE_SHIFT          0u
+#define BVR_OPT_SETTLE_MASK           0x0000FFFFu
+
+/* The window is 32 (WIN + 1) periods and K has 4 fractional bits */
+#define BVR_PE_WIN_SHIFT              0u
+#define BVR_PE_WIN_MASK               0x0000001Fu
+#define BVR_PE_SETTLE_SHIFT           8u
+#define BVR_PE_SETTLE_MASK            0x0000FF00u
+#define BVR_PE_VAR_SHIFT_SHIFT        16u
+#define BVR_PE_VAR_SHIFT_MASK         0x000F0000u
+#define BVR_PE_K_SHIFT                24u
+#define BVR_PE_K_MASK                 0xFF000000u
+#define BVR_PE_REJ_LIMIT_SHIFT        0u
+#define BVR_PE_REJ_LIMIT_MASK         0x0000FFFFu
+#define BVR_PE_LOAD_DELTA_SHIFT       16u
+#define BVR_PE_LOAD_DELTA_MASK        0x03FF0000u
+
+#define BVR_LEARN_SEL_PHASE_SHIFT     0u
+#define BVR_LEARN_SEL_PHASE_MASK      0x00000007u
+#define BVR_LEARN_SEL_BAND_SHIFT      3u
+#define BVR_LEARN_SEL_BAND_MASK       0x00000018u
+#define BVR_LEARN_LH_SHIFT            0u
+#define BVR_LEARN_LH_MASK             0x000000FFu
+#define BVR_LEARN_HL_SHIFT            8u
+#define BVR_LEARN_HL_MASK             0x0000FF00u
+#define BVR_LEARN_LH_VALID            0x00010000u
+#define BVR_LEARN_HL_VALID            0x00020000u
+
+#define BVR_OPT_CONVERGED(r)          (0x1u << (uint32_t)(r))
+#define BVR_OPT_GROUP_SHIFT           8u
+#define BVR_OPT_GROUP_MASK            0x00001F00u
+#define BVR_OPT_STEP_SHIFT            16u
+#define BVR_OPT_STEP_MASK             0x00FF0000u
+#define BVR_OPT_DECISIONS_SHIFT       0u
+#define BVR_OPT_DECISIONS_MASK        0x0000FFFFu
+
+/* PE_DP and PE_Z read as 24-bit values sign-extended to 32 bits */
+#define BVR_PE_VAR_HI_SHIFT           0u
+#define BVR_PE_VAR_HI_MASK            0x00003FFFu
+#define BVR_PE_VERDICT_SHIFT          0u
+#define BVR_PE_VERDICT_MASK           0x00000003u
+#define BVR_PE_VERDICT_NONE           0u
+#define BVR_PE_VERDICT_B              1u
+#define BVR_PE_VERDICT_A              2u
+#define BVR_PE_GROUP_FLAGGED          0x00000004u
+#define BVR_PE_BUSY                   0x00000008u
+#define BVR_PE_WINDOW_FLAGGED         0x00000010u
+
+#define BVR_PHASE_STATE_SHIFT(p)      (3u * (uint32_t)(p))
+#define BVR_PHASE_STATE_MASK(p)       (0x7u << BVR_PHASE_STATE_SHIFT(p))
+#define BVR_PH_OFF                    0u
+#define BVR_PH_LS_ON                  1u
+#define BVR_PH_DEAD_LH                2u
+#define BVR_PH_HS_ON                  3u
+#define BVR_PH_DEAD_HL                4u
+
 #define BVR_FIELD_GET(word, name)     (((word) & name##_MASK) >> name##_SHIFT)
 #define BVR_FIELD_SET(name, value)    (((uint32_t)(value) << name##_SHIFT) & name##_MASK)
 
@@ -252,10 +338,10 @@
 #define BVR_COMP_CLAMP_RESET          0x20000040u
 #define BVR_PROT_OC_RESET             0x00080190u
 #define BVR_PROT_VOLT_RESET           0x0008CE32u
-#define BVR_SHARE_RESET               0x01000006u
+#define BVR_SHARE_RESET               0x01000016u
 #define BVR_DT_CFG_RESET              0x00000008u
 #define BVR_FE_ERR_RANGE_RESET        0x00007F80u
-#define BVR_FE_ERR_CFG_RESET          0x00400000u
+#define BVR_FE_ERR_CFG_RESET          0x03400000u
 #define BVR_FE_ERR_FROZEN_RESET       0x00000400u
 #define BVR_FE_IPH_RANGE_RESET        0x01FF0200u
 #define BVR_FE_IPH_CFG_RESET          0x00404001u
@@ -273,5 +359,11 @@
 #define BVR_DT_CMD_RESET              0x0000CDCDu
 #define BVR_FLOOR_RESET               0x00000000u
 #define BVR_DT_TABLE_RESET            0x0000CDCDu
+#define BVR_OPT_CTRL_RESET            0x40100400u
+#define BVR_OPT_SETTLE_RESET          0x00000100u
+#define BVR_PE_CFG_RESET              0x30040807u
+#define BVR_PE_VAR_INIT_RESET         0x01000000u
+#define BVR_PE_LIMITS_RESET           0x00140008u
+#define BVR_LEARN_SEL_RESET           0x00000000u
 
 #endif /* BVR_REGS_H */

@@ -40,6 +40,25 @@ localparam [11:0] BVR_REG_FE_IIN_RANGE  = 12'h05C;
 localparam [11:0] BVR_REG_FE_IIN_CFG    = 12'h060;
 
 // -----------------------------------------------------------------------------
+// Optimizer and estimator
+// -----------------------------------------------------------------------------
+localparam [11:0] BVR_REG_OPT_CTRL      = 12'h080;
+localparam [11:0] BVR_REG_OPT_SETTLE    = 12'h084;
+localparam [11:0] BVR_REG_PE_CFG        = 12'h088;
+localparam [11:0] BVR_REG_PE_VAR_INIT   = 12'h08C;
+localparam [11:0] BVR_REG_PE_LIMITS     = 12'h090;
+localparam [11:0] BVR_REG_LEARN_SEL     = 12'h094;
+localparam [11:0] BVR_REG_LEARN         = 12'h098;
+localparam [11:0] BVR_REG_OPT_STATUS    = 12'h09C;
+localparam [11:0] BVR_REG_OPT_DECISIONS = 12'h0A0;
+localparam [11:0] BVR_REG_PE_DP         = 12'h0A4;
+localparam [11:0] BVR_REG_PE_Z          = 12'h0A8;
+localparam [11:0] BVR_REG_PE_VAR_LO     = 12'h0AC;
+localparam [11:0] BVR_REG_PE_VAR_HI     = 12'h0B0;
+localparam [11:0] BVR_REG_PE_STATUS     = 12'h0B4;
+localparam [11:0] BVR_REG_PHASE_STATE   = 12'h0B8;
+
+// -----------------------------------------------------------------------------
 // Per rail, base plus rail times stride
 // -----------------------------------------------------------------------------
 localparam [11:0] BVR_REG_RAIL_BASE   = 12'h100;
@@ -75,20 +94,21 @@ localparam [11:0] BVR_REG_SHOOT_CNT   = 12'h334;
 // -----------------------------------------------------------------------------
 // Reset values
 // -----------------------------------------------------------------------------
-localparam [31:0] BVR_ID_VALUE        = 32'h4256_5243;
-localparam [7:0]  BVR_RST_MIN_PULSE   = 8'd32;
-localparam [7:0]  BVR_RST_ERR_ADV     = 8'd48;
-localparam [7:0]  BVR_RST_IPH_LEAD    = 8'd24;
-localparam [13:0] BVR_RST_UMIN        = 14'd64;
-localparam [13:0] BVR_RST_UMAX        = 14'd8192;
-localparam [9:0]  BVR_RST_OC_LIMIT    = 10'd400;
-localparam [3:0]  BVR_RST_OC_PERSIST  = 4'd8;
-localparam [7:0]  BVR_RST_OV_THR      = 8'd50;
-localparam [7:0]  BVR_RST_UV_THR      = 8'hCE;
-localparam [7:0]  BVR_RST_UV_COUNT    = 8'd8;
-localparam [3:0]  BVR_RST_SHARE_SHIFT = 4'd6;
-localparam [9:0]  BVR_RST_TRIM_LIMIT  = 10'd256;
-localparam [7:0]  BVR_RST_BACKOFF     = 8'd8;
+localparam [31:0] BVR_ID_VALUE         = 32'h4256_5243;
+localparam [7:0]  BVR_RST_MIN_PULSE    = 8'd32;
+localparam [7:0]  BVR_RST_ERR_ADV      = 8'd48;
+localparam [7:0]  BVR_RST_IPH_LEAD     = 8'd24;
+localparam [13:0] BVR_RST_UMIN         = 14'd64;
+localparam [13:0] BVR_RST_UMAX         = 14'd8192;
+localparam [9:0]  BVR_RST_OC_LIMIT     = 10'd400;
+localparam [3:0]  BVR_RST_OC_PERSIST   = 4'd8;
+localparam [7:0]  BVR_RST_OV_THR       = 8'd50;
+localparam [7:0]  BVR_RST_UV_THR       = 8'hCE;
+localparam [7:0]  BVR_RST_UV_COUNT     = 8'd8;
+localparam [3:0]  BVR_RST_SHARE_SHIFT  = 4'd6;
+localparam [3:0]  BVR_RST_SHARE_PSHIFT = 4'd1;
+localparam [9:0]  BVR_RST_TRIM_LIMIT   = 10'd256;
+localparam [7:0]  BVR_RST_BACKOFF      = 8'd8;
 
 localparam [7:0]  BVR_RST_ERR_MIN     = 8'h80;
 localparam [7:0]  BVR_RST_ERR_MAX     = 8'h7F;
@@ -98,6 +118,7 @@ localparam [9:0]  BVR_RST_IPH_MAX     = 10'h1FF;
 localparam [11:0] BVR_RST_VI_MIN      = 12'd0;
 localparam [11:0] BVR_RST_VI_MAX      = 12'd4095;
 localparam [7:0]  BVR_RST_STALE       = 8'd64;
+localparam [2:0]  BVR_RST_SOFT_SHIFT  = 3'd3;
 localparam [7:0]  BVR_RST_STUCK_IPH   = 8'd64;
 localparam [7:0]  BVR_RST_STUCK_IIN   = 8'd64;
 
@@ -113,6 +134,20 @@ localparam [12:0] BVR_RST_BAND_THR3   = 13'd600;
 localparam [12:0] BVR_RST_BAND_HYST   = 13'd20;
 localparam [7:0]  BVR_RST_DT          = 8'd205;
 localparam [7:0]  BVR_RST_FLOOR       = 8'd0;
+
+localparam [0:0]  BVR_RST_OPT_EN        = 1'b0;
+localparam [7:0]  BVR_RST_OPT_CONV      = 8'd4;
+localparam [7:0]  BVR_RST_OPT_STEP      = 8'd16;
+localparam [7:0]  BVR_RST_OPT_STEP_MAX  = 8'd64;
+localparam [15:0] BVR_RST_OPT_SETTLE    = 16'd256;
+localparam [4:0]  BVR_RST_PE_WIN        = 5'd7;
+localparam [7:0]  BVR_RST_PE_SETTLE     = 8'd8;
+localparam [3:0]  BVR_RST_PE_VAR_SHIFT  = 4'd4;
+localparam [7:0]  BVR_RST_PE_K          = 8'h30;
+localparam [31:0] BVR_RST_PE_VAR_INIT   = 32'h0100_0000;
+localparam [15:0] BVR_RST_PE_REJ_LIMIT  = 16'd8;
+localparam [9:0]  BVR_RST_PE_LOAD_DELTA = 10'd20;
+localparam [4:0]  BVR_RST_LEARN_SEL     = 5'd0;
 
 // -----------------------------------------------------------------------------
 // Reset values of fields without their own constant above
@@ -137,9 +172,21 @@ localparam integer BVR_IRQ_W          = 5;
 localparam integer BVR_ERR_CHANNELS   = 2;
 
 // Field widths not given by the unit widths
-localparam integer BVR_BYTE_FIELD_W   = 8;
-localparam integer BVR_NIBBLE_FIELD_W = 4;
-localparam integer BVR_SHED_THR_W     = 10;
+localparam integer BVR_BYTE_FIELD_W    = 8;
+localparam integer BVR_NIBBLE_FIELD_W  = 4;
+localparam integer BVR_SHED_THR_W      = 10;
+localparam integer BVR_WORD_W          = 32;
+localparam integer BVR_OPT_SETTLE_W    = 16;
+localparam integer BVR_PE_WIN_W        = 5;
+localparam integer BVR_PE_REJ_LIMIT_W  = 16;
+localparam integer BVR_PE_LOAD_DELTA_W = 10;
+localparam integer BVR_LEARN_SEL_W     = 5;
+localparam integer BVR_LEARN_W         = 18;
+localparam integer BVR_OPT_GROUP_W     = 5;
+localparam integer BVR_PE_CONTRAST_W   = 24;
+localparam integer BVR_PE_VAR_W        = 46;
+localparam integer BVR_VERDICT_W       = 2;
+localparam integer BVR_PHASE_STATE_W   = 18;
 
 // -----------------------------------------------------------------------------
 // Field positions, least significant bit
@@ -175,6 +222,7 @@ localparam integer BVR_VOLT_OV_THR_LSB       = 0;
 localparam integer BVR_VOLT_UV_THR_LSB       = 8;
 localparam integer BVR_VOLT_UV_COUNT_LSB     = 16;
 localparam integer BVR_SHARE_SHIFT_LSB       = 0;
+localparam integer BVR_SHARE_PSHIFT_LSB      = 4;
 localparam integer BVR_SHARE_TRIM_LIMIT_LSB  = 16;
 localparam integer BVR_BACKOFF_LSB           = 0;
 
@@ -185,6 +233,8 @@ localparam integer BVR_FE_MAX_LSB            = 16;
 localparam integer BVR_FE_MEDIAN_LSB         = 0;
 localparam integer BVR_FE_STUCK_LSB          = 8;
 localparam integer BVR_FE_STALE_LSB          = 16;
+localparam integer BVR_FE_SOFT_SHIFT_LSB     = 24;
+localparam integer BVR_FE_SOFT_SHIFT_W       = 3;
 localparam integer BVR_FE_FROZEN_LSB         = 0;
 
 localparam integer BVR_VSET_TARGET_LSB       = 0;
@@ -213,6 +263,39 @@ localparam integer BVR_DT_FLOOR_LH_LSB       = 16;
 localparam integer BVR_DT_FLOOR_HL_LSB       = 24;
 localparam integer BVR_COUNT_LSB             = 0;
 
+// Optimizer and estimator configuration
+localparam integer BVR_OPT_EN_LSB            = 0;
+localparam integer BVR_OPT_CONV_LSB          = 8;
+localparam integer BVR_OPT_STEP_LSB          = 16;
+localparam integer BVR_OPT_STEP_MAX_LSB      = 24;
+localparam integer BVR_OPT_SETTLE_LSB        = 0;
+localparam integer BVR_PE_WIN_LSB            = 0;
+localparam integer BVR_PE_SETTLE_LSB         = 8;
+localparam integer BVR_PE_VAR_SHIFT_LSB      = 16;
+localparam integer BVR_PE_K_LSB              = 24;
+localparam integer BVR_PE_VAR_INIT_LSB       = 0;
+localparam integer BVR_PE_REJ_LIMIT_LSB      = 0;
+localparam integer BVR_PE_LOAD_DELTA_LSB     = 16;
+localparam integer BVR_LEARN_SEL_PHASE_LSB   = 0;
+localparam integer BVR_LEARN_SEL_BAND_LSB    = 3;
+
+// Optimizer and estimator status
+localparam integer BVR_LEARN_LH_LSB          = 0;
+localparam integer BVR_LEARN_HL_LSB          = 8;
+localparam integer BVR_LEARN_LH_VALID        = 16;
+localparam integer BVR_LEARN_HL_VALID        = 17;
+localparam integer BVR_OPT_CONVERGED_LSB     = 0;
+localparam integer BVR_OPT_GROUP_LSB         = 8;
+localparam integer BVR_OPT_CUR_STEP_LSB      = 16;
+localparam integer BVR_OPT_DECISIONS_LSB     = 0;
+localparam integer BVR_PE_CONTRAST_LSB       = 0;
+localparam integer BVR_PE_VAR_HI_LSB         = 32;
+localparam integer BVR_PE_VERDICT_LSB        = 0;
+localparam integer BVR_PE_GROUP_FLAG         = 2;
+localparam integer BVR_PE_BUSY               = 3;
+localparam integer BVR_PE_WIN_FLAG           = 4;
+localparam integer BVR_PHASE_STATE_LSB       = 0;
+
 // -----------------------------------------------------------------------------
 // Writable bits
 // -----------------------------------------------------------------------------
@@ -225,12 +308,13 @@ localparam [31:0] BVR_MASK_PWM_CFG      = 32'h00FF_FFFF;
 localparam [31:0] BVR_MASK_COMP_CLAMP   = 32'h3FFF_3FFF;
 localparam [31:0] BVR_MASK_PROT_OC      = 32'h000F_03FF;
 localparam [31:0] BVR_MASK_PROT_VOLT    = 32'h00FF_FFFF;
-localparam [31:0] BVR_MASK_SHARE        = 32'h03FF_000F;
+localparam [31:0] BVR_MASK_SHARE        = 32'h03FF_00FF;
 localparam [31:0] BVR_MASK_DT_CFG       = 32'h0000_00FF;
 localparam [31:0] BVR_MASK_FE_ERR_RANGE = 32'h0000_FFFF;
 localparam [31:0] BVR_MASK_FE_IPH_RANGE = 32'h03FF_03FF;
 localparam [31:0] BVR_MASK_FE_VI_RANGE  = 32'h0FFF_0FFF;
 localparam [31:0] BVR_MASK_FE_CFG       = 32'h00FF_FF01;
+localparam [31:0] BVR_MASK_FE_ERR_CFG   = 32'h07FF_FF01;
 localparam [31:0] BVR_MASK_FE_FROZEN    = 32'h0000_FFFF;
 localparam [31:0] BVR_MASK_VSET         = 32'h00FF_03FF;
 localparam [31:0] BVR_MASK_SHED         = 32'h00FF_0107;
@@ -240,6 +324,12 @@ localparam [31:0] BVR_MASK_COEF         = 32'hFFFF_FFFF;
 localparam [31:0] BVR_MASK_COEF_SHIFT   = 32'h0000_001F;
 localparam [31:0] BVR_MASK_BAND_THR     = 32'h1FFF_1FFF;
 localparam [31:0] BVR_MASK_DT_PAIR      = 32'h0000_FFFF;
+localparam [31:0] BVR_MASK_OPT_CTRL     = 32'hFFFF_FF01;
+localparam [31:0] BVR_MASK_OPT_SETTLE   = 32'h0000_FFFF;
+localparam [31:0] BVR_MASK_PE_CFG       = 32'hFF0F_FF1F;
+localparam [31:0] BVR_MASK_PE_VAR_INIT  = 32'hFFFF_FFFF;
+localparam [31:0] BVR_MASK_PE_LIMITS    = 32'h03FF_FFFF;
+localparam [31:0] BVR_MASK_LEARN_SEL    = 32'h0000_001F;
 
 // -----------------------------------------------------------------------------
 // Register reset words
@@ -252,12 +342,12 @@ localparam [31:0] BVR_RESET_PROT_OC      = {12'd0, BVR_RST_OC_PERSIST, 6'd0,
                                             BVR_RST_OC_LIMIT};
 localparam [31:0] BVR_RESET_PROT_VOLT    = {8'd0, BVR_RST_UV_COUNT, BVR_RST_UV_THR,
                                             BVR_RST_OV_THR};
-localparam [31:0] BVR_RESET_SHARE        = {6'd0, BVR_RST_TRIM_LIMIT, 12'd0,
-                                            BVR_RST_SHARE_SHIFT};
+localparam [31:0] BVR_RESET_SHARE        = {6'd0, BVR_RST_TRIM_LIMIT, 8'd0,
+                                            BVR_RST_SHARE_PSHIFT, BVR_RST_SHARE_SHIFT};
 localparam [31:0] BVR_RESET_DT_CFG       = {24'd0, BVR_RST_BACKOFF};
 localparam [31:0] BVR_RESET_FE_ERR_RANGE = {16'd0, BVR_RST_ERR_MAX, BVR_RST_ERR_MIN};
-localparam [31:0] BVR_RESET_FE_ERR_CFG   = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_ERR,
-                                            7'd0, BVR_RST_ERR_MEDIAN};
+localparam [31:0] BVR_RESET_FE_ERR_CFG   = {5'd0, BVR_RST_SOFT_SHIFT, BVR_RST_STALE,
+                                            BVR_RST_STUCK_ERR, 7'd0, BVR_RST_ERR_MEDIAN};
 localparam [31:0] BVR_RESET_FE_FROZEN    = {16'd0, BVR_RST_ERR_FROZEN};
 localparam [31:0] BVR_RESET_FE_IPH_RANGE = {6'd0, BVR_RST_IPH_MAX, 6'd0, BVR_RST_IPH_MIN};
 localparam [31:0] BVR_RESET_FE_IPH_CFG   = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_IPH,
@@ -276,3 +366,12 @@ localparam [31:0] BVR_RESET_BAND_THR01   = {3'd0, BVR_RST_BAND_THR2, 3'd0, BVR_R
 localparam [31:0] BVR_RESET_BAND_THR2H   = {3'd0, BVR_RST_BAND_HYST, 3'd0, BVR_RST_BAND_THR3};
 localparam [31:0] BVR_RESET_DT_PAIR      = {16'd0, BVR_RST_DT, BVR_RST_DT};
 localparam [31:0] BVR_RESET_FLOOR        = {16'd0, BVR_RST_FLOOR, BVR_RST_FLOOR};
+localparam [31:0] BVR_RESET_OPT_CTRL     = {BVR_RST_OPT_STEP_MAX, BVR_RST_OPT_STEP,
+                                            BVR_RST_OPT_CONV, 7'd0, BVR_RST_OPT_EN};
+localparam [31:0] BVR_RESET_OPT_SETTLE   = {16'd0, BVR_RST_OPT_SETTLE};
+localparam [31:0] BVR_RESET_PE_CFG       = {BVR_RST_PE_K, 4'd0, BVR_RST_PE_VAR_SHIFT,
+                                            BVR_RST_PE_SETTLE, 3'd0, BVR_RST_PE_WIN};
+localparam [31:0] BVR_RESET_PE_VAR_INIT  = BVR_RST_PE_VAR_INIT;
+localparam [31:0] BVR_RESET_PE_LIMITS    = {6'd0, BVR_RST_PE_LOAD_DELTA,
+                                            BVR_RST_PE_REJ_LIMIT};
+localparam [31:0] BVR_RESET_LEARN_SEL    = {27'd0, BVR_RST_LEARN_SEL};

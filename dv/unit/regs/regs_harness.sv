@@ -17,6 +17,7 @@ module regs_harness #(
     NONE,
     RO,
     RW,
+    RWI,
     W1C,
     W1S,
     W1P
@@ -57,6 +58,20 @@ module regs_harness #(
   logic [RAILS*2-1:0]    opt_band = '0;
   logic [159:0]          rej_cnt = '0;
   logic                  rej_evt = 1'b0;
+  logic [23:0]           pe_dp = '0;
+  logic [23:0]           pe_z = '0;
+  logic [45:0]           pe_var = 46'h0100_0000;
+  logic                  pe_verdict_vld = 1'b0;
+  logic [1:0]            pe_verdict = '0;
+  logic                  pe_group_flag = 1'b0;
+  logic                  pe_busy = 1'b0;
+  logic                  pe_flag = 1'b0;
+  logic [RAILS-1:0]      opt_converged = '0;
+  logic [15:0]           opt_decisions = '0;
+  logic [17:0]           opt_learn;
+  logic [4:0]            opt_group = '0;
+  logic [7:0]            opt_step = 8'd16;
+  logic [17:0]           dpwm_state = '0;
 
   wire  [RAILS-1:0]      rail_en;
   wire  [7:0]            min_pulse;
@@ -81,6 +96,7 @@ module regs_harness #(
   wire  [7:0]            err_stuck;
   wire  [7:0]            err_stale;
   wire  [15:0]           err_frozen;
+  wire  [ 2:0]           err_soft_shift;
   wire  [9:0]            iph_min;
   wire  [9:0]            iph_max;
   wire                   iph_med;
@@ -115,6 +131,21 @@ module regs_harness #(
   wire  [RAILS*64-1:0]   table_out;
   wire  [RAILS*39-1:0]   band_thr;
   wire  [RAILS*13-1:0]   band_hyst;
+  wire  [3:0]            share_pshift;
+  wire                   opt_en;
+  wire  [15:0]           opt_settle;
+  wire  [7:0]            opt_start_step;
+  wire  [7:0]            opt_step_max;
+  wire  [7:0]            opt_conv;
+  wire  [4:0]            learn_sel;
+  wire  [4:0]            pe_win;
+  wire  [7:0]            pe_settle;
+  wire  [3:0]            pe_var_shift;
+  wire  [7:0]            pe_k;
+  wire  [31:0]           pe_var_init;
+  wire                   pe_var_load;
+  wire  [15:0]           pe_rej_limit;
+  wire  [9:0]            pe_load_delta;
 
   bvr_regs #(
       .RAILS (RAILS)
@@ -151,6 +182,20 @@ module regs_harness #(
       .bvr_opt_band_i         (opt_band),
       .bvr_fe_rej_cnt_i       (rej_cnt),
       .bvr_fe_rej_evt_i       (rej_evt),
+      .bvr_pe_dp_i            (pe_dp),
+      .bvr_pe_z_i             (pe_z),
+      .bvr_pe_var_i           (pe_var),
+      .bvr_pe_verdict_vld_i   (pe_verdict_vld),
+      .bvr_pe_verdict_i       (pe_verdict),
+      .bvr_pe_group_flag_i    (pe_group_flag),
+      .bvr_pe_busy_i          (pe_busy),
+      .bvr_pe_flag_i          (pe_flag),
+      .bvr_opt_converged_i    (opt_converged),
+      .bvr_opt_decisions_i    (opt_decisions),
+      .bvr_opt_learn_i        (opt_learn),
+      .bvr_opt_group_i        (opt_group),
+      .bvr_opt_step_i         (opt_step),
+      .bvr_dpwm_state_i       (dpwm_state),
       .bvr_regs_rail_en_o     (rail_en),
       .bvr_regs_min_pulse_o   (min_pulse),
       .bvr_regs_err_adv_o     (err_adv),
@@ -166,6 +211,7 @@ module regs_harness #(
       .bvr_regs_uv_thr_o      (uv_thr),
       .bvr_regs_uv_count_o    (uv_count),
       .bvr_regs_share_shift_o (share_shift),
+      .bvr_regs_share_pshift_o(share_pshift),
       .bvr_regs_trim_limit_o  (trim_limit),
       .bvr_regs_backoff_o     (backoff),
       .bvr_regs_err_min_o     (err_min),
@@ -174,6 +220,7 @@ module regs_harness #(
       .bvr_regs_err_stuck_o   (err_stuck),
       .bvr_regs_err_stale_o   (err_stale),
       .bvr_regs_err_frozen_o  (err_frozen),
+      .bvr_regs_err_soft_shift_o(err_soft_shift),
       .bvr_regs_iph_min_o     (iph_min),
       .bvr_regs_iph_max_o     (iph_max),
       .bvr_regs_iph_med_o     (iph_med),
@@ -207,8 +254,34 @@ module regs_harness #(
       .bvr_regs_floor_hl_o    (floor_hl),
       .bvr_regs_table_o       (table_out),
       .bvr_regs_band_thr_o    (band_thr),
-      .bvr_regs_band_hyst_o   (band_hyst)
+      .bvr_regs_band_hyst_o   (band_hyst),
+      .bvr_regs_opt_en_o      (opt_en),
+      .bvr_regs_opt_settle_o  (opt_settle),
+      .bvr_regs_opt_step_o    (opt_start_step),
+      .bvr_regs_opt_step_max_o(opt_step_max),
+      .bvr_regs_opt_conv_o    (opt_conv),
+      .bvr_regs_learn_sel_o   (learn_sel),
+      .bvr_regs_pe_win_o      (pe_win),
+      .bvr_regs_pe_settle_o   (pe_settle),
+      .bvr_regs_pe_var_shift_o(pe_var_shift),
+      .bvr_regs_pe_k_o        (pe_k),
+      .bvr_regs_pe_var_init_o (pe_var_init),
+      .bvr_regs_pe_var_load_o (pe_var_load),
+      .bvr_regs_pe_rej_limit_o(pe_rej_limit),
+      .bvr_regs_pe_load_delta_o(pe_load_delta)
   );
+
+  // ---------------------------------------------------------------------------
+  // Learned-optimum readback of the optimizer, one register behind the select
+  // ---------------------------------------------------------------------------
+  logic [17:0] learn_table[32];
+
+  initial foreach (learn_table[i]) learn_table[i] = '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) opt_learn <= '0;
+    else opt_learn <= learn_table[learn_sel];
+  end
 
   // ---------------------------------------------------------------------------
   // Register map as specified
@@ -249,10 +322,10 @@ module regs_harness #(
       12'h02C: begin access = RW;  reset = 32'h2000_0040; mask = 32'h3FFF_3FFF; end
       12'h030: begin access = RW;  reset = 32'h0008_0190; mask = 32'h000F_03FF; end
       12'h034: begin access = RW;  reset = 32'h0008_CE32; mask = 32'h00FF_FFFF; end
-      12'h038: begin access = RW;  reset = 32'h0100_0006; mask = 32'h03FF_000F; end
+      12'h038: begin access = RW;  reset = 32'h0100_0016; mask = 32'h03FF_00FF; end
       12'h03C: begin access = RW;  reset = 32'h0000_0008; mask = 32'h0000_00FF; end
       12'h040: begin access = RW;  reset = 32'h0000_7F80; mask = 32'h0000_FFFF; end
-      12'h044: begin access = RW;  reset = 32'h0040_0000; mask = 32'h00FF_FF01; end
+      12'h044: begin access = RW;  reset = 32'h0340_0000; mask = 32'h07FF_FF01; end
       12'h048: begin access = RW;  reset = 32'h0000_0400; mask = 32'h0000_FFFF; end
       12'h04C: begin access = RW;  reset = 32'h01FF_0200; mask = 32'h03FF_03FF; end
       12'h050: begin access = RW;  reset = 32'h0040_4001; mask = 32'h00FF_FF01; end
@@ -260,6 +333,21 @@ module regs_harness #(
       12'h058: begin access = RW;  reset = 32'h0040_0001; mask = 32'h00FF_FF01; end
       12'h05C: begin access = RW;  reset = 32'h0FFF_0000; mask = 32'h0FFF_0FFF; end
       12'h060: begin access = RW;  reset = 32'h0040_4001; mask = 32'h00FF_FF01; end
+      12'h080: begin access = RW;  reset = 32'h4010_0400; mask = 32'hFFFF_FF01; end
+      12'h084: begin access = RW;  reset = 32'h0000_0100; mask = 32'h0000_FFFF; end
+      12'h088: begin access = RW;  reset = 32'h3004_0807; mask = 32'hFF0F_FF1F; end
+      12'h08C: begin access = RW;  reset = 32'h0100_0000; mask = 32'hFFFF_FFFF; end
+      12'h090: begin access = RW;  reset = 32'h0014_0008; mask = 32'h03FF_FFFF; end
+      12'h094: begin access = RWI; mask = 32'h0000_001F; end
+      12'h098: begin access = RO; end
+      12'h09C: begin access = RO;  reset = 32'h0010_0000; end
+      12'h0A0: begin access = RO; end
+      12'h0A4: begin access = RO; end
+      12'h0A8: begin access = RO; end
+      12'h0AC: begin access = RO;  reset = 32'h0100_0000; end
+      12'h0B0: begin access = RO; end
+      12'h0B4: begin access = RO; end
+      12'h0B8: begin access = RO; end
       12'h330: begin access = RO; end
       default: ;
     endcase
@@ -382,6 +470,13 @@ module regs_harness #(
   // ---------------------------------------------------------------------------
   logic [31:0] model[logic [11:0]];
 
+  // Sharing, estimator and optimizer words with a live copy
+  logic [11:0] opt_words[6] = '{12'h038, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h090};
+
+  int var_loads = 0;
+
+  always @(posedge clk) if (pe_var_load === 1'b1) var_loads <= var_loads + 1;
+
   function automatic logic [31:0] merge(logic [11:0] addr, logic [31:0] old, logic [31:0] data,
                                         logic [3:0] strb, logic [31:0] mask);
     logic [31:0] bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
@@ -416,14 +511,15 @@ module regs_harness #(
     w = shadow(12'h034);
     check({uv_count, uv_thr, ov_thr} === w[23:0], {where, ": PROT_VOLT"});
     w = shadow(12'h038);
-    check(share_shift === w[3:0] && trim_limit === w[25:16], {where, ": SHARE"});
+    check(share_shift === w[3:0] && share_pshift === w[7:4] && trim_limit === w[25:16],
+          {where, ": SHARE"});
     w = shadow(12'h03C);
     check(backoff === w[7:0], {where, ": DT_CFG"});
     w = shadow(12'h040);
     check({err_max, err_min} === w[15:0], {where, ": FE_ERR_RANGE"});
     w = shadow(12'h044);
-    check(err_med === w[0] && err_stuck === w[15:8] && err_stale === w[23:16],
-          {where, ": FE_ERR_CFG"});
+    check(err_med === w[0] && err_stuck === w[15:8] && err_stale === w[23:16] &&
+          err_soft_shift === w[26:24], {where, ": FE_ERR_CFG"});
     check(err_frozen === shadow(12'h048) [15:0], {where, ": FE_ERR_FROZEN"});
     w = shadow(12'h04C);
     check(iph_min === w[9:0] && iph_max === w[25:16], {where, ": FE_IPH_RANGE"});
@@ -440,6 +536,16 @@ module regs_harness #(
     w = shadow(12'h060);
     check(iin_med === w[0] && iin_stuck === w[15:8] && iin_stale === w[23:16],
           {where, ": FE_IIN_CFG"});
+    w = shadow(12'h080);
+    check(opt_en === w[0] && opt_conv === w[15:8] && opt_start_step === w[23:16] &&
+          opt_step_max === w[31:24], {where, ": OPT_CTRL"});
+    check(opt_settle === shadow(12'h084) [15:0], {where, ": OPT_SETTLE"});
+    w = shadow(12'h088);
+    check(pe_win === w[4:0] && pe_settle === w[15:8] && pe_var_shift === w[19:16] &&
+          pe_k === w[31:24], {where, ": PE_CFG"});
+    check(pe_var_init === shadow(12'h08C), {where, ": PE_VAR_INIT"});
+    w = shadow(12'h090);
+    check(pe_rej_limit === w[15:0] && pe_load_delta === w[25:16], {where, ": PE_LIMITS"});
 
     for (int r = 0; r < RAILS; r++) begin
       logic [11:0] base = at('h100 + 'h40 * r);
@@ -462,8 +568,9 @@ module regs_harness #(
     end
   endtask
 
-  // Coefficients and dead-time shadows drive their outputs at once
+  // Coefficients, dead-time shadows and the learn select drive their outputs at once
   task automatic check_direct(string where);
+    check(learn_sel === shadow(12'h094) [4:0], {where, ": LEARN_SEL"});
     for (int r = 0; r < RAILS; r++) begin
       logic [11:0] base = at('h100 + 'h40 * r);
       check(coef[r*96+:96] === {shadow(base + 12'h18), shadow(base + 12'h14),
@@ -517,8 +624,8 @@ module regs_harness #(
     end
     check_live("after reset");
     check_direct("after reset");
-    check(irq === 1'b0 && commit === '0 && dt_wr === '0 && floor_wr === '0 && cnt_clr === 1'b0,
-          "control outputs not idle after reset");
+    check(irq === 1'b0 && commit === '0 && dt_wr === '0 && floor_wr === '0 && cnt_clr === 1'b0 &&
+          pe_var_load === 1'b0, "control outputs not idle after reset");
   endtask
 
   // Random read-write traffic with byte strobes against the model
@@ -532,7 +639,7 @@ module regs_harness #(
 
     for (int a = 0; a < 12'h400; a += 4) begin
       spec(12'(a), access, reset, mask);
-      if (access == RW) writable.push_back(12'(a));
+      if (access == RW || access == RWI) writable.push_back(12'(a));
     end
 
     for (int n = 0; n < 1500; n++) begin
@@ -562,6 +669,7 @@ module regs_harness #(
   task automatic test_shadow_live();
     logic [31:0] rdata;
     bit slverr;
+    int loads_before;
 
     period_strobe();
     reg_expect(12'h00C, 32'h0);
@@ -612,6 +720,113 @@ module regs_harness #(
     period_strobe();
     check_live("shadow and live");
     check_direct("shadow and live");
+
+    // Optimizer, estimator and sharing words hold their live value until the boundary
+    foreach (opt_words[k]) begin
+      access_e access;
+      logic [31:0] reset;
+      logic [31:0] mask;
+      logic [31:0] data = $urandom;
+      int loads = var_loads;
+      spec(opt_words[k], access, reset, mask);
+      reg_write(opt_words[k], data);
+      check_live($sformatf("0x%03h written, before the boundary", opt_words[k]));
+      reg_expect(12'h00C, 32'h0001_0000);
+      model[opt_words[k]] = merge(opt_words[k], shadow(opt_words[k]), data, 4'hF, mask);
+      reg_expect(opt_words[k], model[opt_words[k]]);
+      period_strobe();
+      check_live($sformatf("0x%03h written, after the boundary", opt_words[k]));
+      reg_expect(12'h00C, 32'h0);
+      check(var_loads - loads == int'(opt_words[k] == 12'h08C),
+            $sformatf("0x%03h written: %0d variance reloads", opt_words[k], var_loads - loads));
+    end
+
+    // PE_VAR_INIT reload pulse, one cycle long, in the first cycle the value is live
+    loads_before = var_loads;
+    reg_write(12'h08C, 32'h00AB_CDEF);
+    @(negedge clk);
+    check(pe_var_load === 1'b0 && var_loads == loads_before, "variance reload before the boundary");
+    period = 1'b1;
+    #0.1;
+    check(pe_var_load === 1'b0, "variance reload in the boundary cycle");
+    @(negedge clk);
+    period = 1'b0;
+    #0.1;
+    check(pe_var_load === 1'b1 && pe_var_init === 32'h00AB_CDEF,
+          "variance reload missing with the new value");
+    @(negedge clk);
+    check(pe_var_load === 1'b0, "variance reload longer than one cycle");
+    model[12'h08C] = 32'h00AB_CDEF;
+    loads_before = var_loads;
+    period_strobe();
+    repeat (2) @(negedge clk);
+    check(var_loads == loads_before, "variance reload at a boundary with nothing written");
+
+    // A write completing in the boundary cycle reloads at the following boundary
+    apb_xfer(1'b1, 12'h08C, 32'h0000_1234, 4'h3, rdata, slverr, 1'b1);
+    check(!slverr, "PE_VAR_INIT write PSLVERR");
+    model[12'h08C] = 32'h00AB_1234;
+    repeat (2) @(negedge clk);
+    check(var_loads == loads_before && pe_var_init === 32'h00AB_CDEF,
+          "write in the boundary cycle went live at once");
+    period_strobe();
+    #0.1;
+    check(pe_var_load === 1'b1 && pe_var_init === 32'h00AB_1234, "late write not reloaded");
+    @(negedge clk);
+    check_live("variance reload");
+  endtask
+
+  // Learn select acts at once and a LEARN read right after it sees the new entry
+  task automatic test_learn_sel();
+    logic [31:0] rdata;
+    bit slverr;
+
+    foreach (learn_table[i]) learn_table[i] = 18'($urandom);
+    for (int n = 0; n < 40; n++) begin
+      logic [4:0] select = 5'($urandom);
+      logic [31:0] data = {27'($urandom), select};
+      logic [3:0] strb = (n % 4 == 3) ? 4'hE : 4'hF;
+
+      // Write access immediately followed by the setup phase of the read
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = 12'h094;
+      pwdata  = data;
+      pstrb   = strb;
+      @(negedge clk);
+      penable = 1'b1;
+      #0.1;
+      check(pready === 1'b1 && pslverr === 1'b0, "LEARN_SEL write not accepted");
+      @(negedge clk);
+      penable = 1'b0;
+      pwrite  = 1'b0;
+      paddr   = 12'h098;
+      pstrb   = 4'h0;
+      if (strb[0]) model[12'h094] = {27'd0, select};
+      check(learn_sel === shadow(12'h094) [4:0], "LEARN_SEL not applied at once");
+      @(negedge clk);
+      penable = 1'b1;
+      #0.1;
+      check(pready === 1'b1 && pslverr === 1'b0 &&
+            prdata === {14'd0, learn_table[shadow(12'h094) [4:0]]},
+            $sformatf("LEARN after select 0x%02h: got 0x%08h, expected 0x%08h",
+                      shadow(12'h094) [4:0], prdata, {14'd0, learn_table[shadow(12'h094) [4:0]]}));
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+
+      reg_expect(12'h094, shadow(12'h094));
+      reg_expect(12'h00C, 32'h0);
+      if (n % 8 == 7) begin
+        learn_table[shadow(12'h094) [4:0]] = 18'($urandom);
+        repeat (2) @(negedge clk);
+        reg_expect(12'h098, {14'd0, learn_table[shadow(12'h094) [4:0]]});
+      end
+    end
+    period_strobe();
+    check_live("learn select");
   endtask
 
   // Interrupt status, enables, fault clear, counter clear and commit
@@ -746,6 +961,16 @@ module regs_harness #(
       opt_floor_lh = 48'({$urandom, $urandom});
       opt_floor_hl = 48'({$urandom, $urandom});
       rej_cnt      = {$urandom, $urandom, $urandom, $urandom, $urandom};
+      pe_dp         = 24'($urandom);
+      pe_z          = 24'($urandom);
+      pe_var        = 46'({$urandom, $urandom});
+      pe_busy       = 1'($urandom);
+      pe_flag       = 1'($urandom);
+      opt_converged = RAILS'($urandom);
+      opt_decisions = 16'($urandom);
+      opt_group     = 5'($urandom);
+      opt_step      = 8'($urandom);
+      dpwm_state    = 18'($urandom);
 
       begin
         logic [31:0] status = '0;
@@ -768,6 +993,29 @@ module regs_harness #(
         if (c != 1 || RAILS == 2) reg_expect(12'h300 + 12'(4 * c), {16'd0, rej_cnt[16*c+:16]});
       end
       reg_expect(12'h330, {16'd0, oc_cnt});
+
+      reg_expect(12'h09C, {8'd0, opt_step, 3'd0, opt_group, 6'd0, 2'(opt_converged)});
+      reg_expect(12'h0A0, {16'd0, opt_decisions});
+      reg_expect(12'h0A4, {{8{pe_dp[23]}}, pe_dp});
+      reg_expect(12'h0A8, {{8{pe_z[23]}}, pe_z});
+      reg_expect(12'h0AC, pe_var[31:0]);
+      reg_expect(12'h0B0, {18'd0, pe_var[45:32]});
+      reg_expect(12'h0B8, {14'd0, dpwm_state});
+
+      // Verdict and group flag follow the valid strobe only
+      begin
+        logic [1:0] verdict = 2'($urandom_range(2));
+        logic flagged = 1'($urandom);
+        @(negedge clk);
+        pe_verdict     = verdict;
+        pe_group_flag  = flagged;
+        pe_verdict_vld = 1'b1;
+        @(negedge clk);
+        pe_verdict_vld = 1'b0;
+        pe_verdict     = ~verdict;
+        pe_group_flag  = ~flagged;
+        reg_expect(12'h0B4, {27'd0, pe_flag, pe_busy, flagged, verdict});
+      end
     end
   endtask
 
@@ -856,6 +1104,7 @@ module regs_harness #(
       "shadow_live":  test_shadow_live();
       "events":       test_events();
       "ro_views":     test_ro_views();
+      "learn_sel":    test_learn_sel();
       "reset_access": test_reset_access();
       default:        check(0, {"unknown test ", test_name});
     endcase
