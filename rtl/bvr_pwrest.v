@@ -328,6 +328,7 @@ module bvr_pwrest #(
   end
 
   integer i;
+  integer rail;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_acc_q  <= {RAILS * LOAD_W{1'b0}};
@@ -426,8 +427,8 @@ module bvr_pwrest #(
         c2_last_q  <= c1_last_q;
         c2_flag_q  <= c1_flag_q;
         c2_cmp_q   <= c1_cmp_q;
-        for (i = 0; i < RAILS; i = i + 1) begin
-          c2_diff_q[i*LOAD_W+:LOAD_W] <= c1_end_q[i*LOAD_W+:LOAD_W] - c1_prev_q[i*LOAD_W+:LOAD_W];
+        for (rail = 0; rail < RAILS; rail = rail + 1) begin
+          c2_diff_q[rail*LOAD_W+:LOAD_W] <= c1_end_q[rail*LOAD_W+:LOAD_W] - c1_prev_q[rail*LOAD_W+:LOAD_W];
         end
       end
 
