@@ -1,0 +1,161 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply each mutant to a copy and run its test
+# =============================================================================
+
+set -euo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table=${MUTANTS_TABLE:-$here/mutants.tsv}
+waivers=${MUTANTS_WAIVERS:-$here/waivers.txt}
+out=$(realpath -m "${OUT:-build}/mutants")
+jobs=${JOBS:-$(nproc)}
+timeout=${MUTANT_TIMEOUT:-600}
+
+# Each case builds with two jobs, so half as many cases run at once.
+parallel=$((jobs / 2 > 0 ? jobs / 2 : 1))
+
+# -----------------------------------------------------------------------------
+# One case: copy, apply, build and run
+# -----------------------------------------------------------------------------
+# The status file holds PASS, FAIL, TIMEOUT, NOBUILD or GONE.
+run_case() {
+  local name=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$out/$name verdict matches
+
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$root/dv" "$dir/"
+
+  # A line that moved is found again by its exact text.
+  if [[ -n $file ]]; then
+    if [[ $(sed -n "${line}p" "$dir/$file" 2> /dev/null) != "$old" ]]; then
+      matches=$(grep -nxF -- "$old" "$dir/$file" 2> /dev/null | cut -d: -f1 || true)
+      if [[ -z $matches || $(wc -l <<< "$matches") -ne 1 ]]; then
+        echo GONE > "$dir/status"
+        return
+      fi
+      line=$matches
+    fi
+    NEW=$new awk -v target="$line" 'NR == target { print ENVIRON["NEW"]; next } { print }' \
+      "$dir/$file" > "$dir/mutated.v"
+    mv "$dir/mutated.v" "$dir/$file"
+  fi
+
+  # Several tests of one build may be named, separated by semicolons
+  tr ';' '\n' <<< "$test" > "$dir/list.txt"
+  python3 "$root/dv/run_tests.py" --root "$dir" --out "$dir/test" \
+    --list "$dir/list.txt" --known /dev/null --jobs 1 --build-jobs 2 \
+    --timeout "$timeout" > "$dir/run.log" 2>&1 || true
+  # Killed when any named test fails; a build failure or time-out is no kill
+  verdict=$(awk '$1 ~ /^(PASS|FAIL|TIMEOUT|NOBUILD)$/ { seen[$1] = 1 }
+    END {
+      if (seen["NOBUILD"]) print "NOBUILD"
+      else if (seen["FAIL"]) print "FAIL"
+      else if (seen["TIMEOUT"]) print "TIMEOUT"
+      else if (seen["PASS"]) print "PASS"
+    }' "$dir/run.log")
+  echo "${verdict:-NOBUILD}" > "$dir/status"
+}
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+ids=()
+declare -A file_of line_of operator_of old_of new_of test_of
+while IFS=$'\t' read -r id file line class operator old new test; do
+  [[ $id =~ ^M[0-9]+$ ]] || continue
+  ids+=("$id")
+  file_of[$id]=$file
+  line_of[$id]=$line
+  operator_of[$id]=$operator
+  old_of[$id]=$old
+  new_of[$id]=$new
+  test_of[$id]=$test
+done < "$table"
+
+if [[ ${#ids[@]} -eq 0 ]]; then
+  echo "mutants: no rows drawn in $table"
+  exit 0
+fi
+
+declare -A reason_of
+while read -r id reason; do
+  [[ -z $id || $id == \#* ]] && continue
+  reason_of[$id]=${reason:-}
+done < "$waivers"
+
+# -----------------------------------------------------------------------------
+# Run the unmutated tests and every row
+# -----------------------------------------------------------------------------
+# A test that fails without a mutant would make every mutant look killed.
+declare -A baseline_of
+for id in "${ids[@]}"; do
+  baseline_of[${test_of[$id]}]=base-$(tr ' ' '-' <<< "${test_of[$id]}")
+done
+
+mkdir -p "$out"
+running=0
+launch() {
+  run_case "$@" &
+  running=$((running + 1))
+  if [[ $running -ge $parallel ]]; then
+    wait -n || true
+    running=$((running - 1))
+  fi
+}
+for test in "${!baseline_of[@]}"; do
+  launch "${baseline_of[$test]}" "" "" "" "" "$test"
+done
+for id in "${ids[@]}"; do
+  launch "$id" "${file_of[$id]}" "${line_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" "${test_of[$id]}"
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+status_of() {
+  cat "$out/$1/status" 2> /dev/null || echo ERROR
+}
+
+status=0
+for test in "${!baseline_of[@]}"; do
+  if [[ $(status_of "${baseline_of[$test]}") != PASS ]]; then
+    echo "mutants: test '$test' fails without a mutant, see $out/${baseline_of[$test]}"
+    status=1
+  fi
+done
+
+killed=0 survived=0 waived=0 timeouts=0 unbuilt=0 gone=0
+for id in "${ids[@]}"; do
+  case $(status_of "$id") in
+    FAIL) result="killed"; killed=$((killed + 1)) ;;
+    PASS)
+      if [[ -n ${reason_of[$id]+set} ]]; then
+        result="survived, waived: ${reason_of[$id]}"
+        waived=$((waived + 1))
+      else
+        result="SURVIVED"
+        survived=$((survived + 1))
+      fi
+      ;;
+    TIMEOUT) result="TIMEOUT, not a kill"; timeouts=$((timeouts + 1)) ;;
+    NOBUILD) result="DOES NOT BUILD, remove the row"; unbuilt=$((unbuilt + 1)) ;;
+    GONE) result="LINE GONE, remove the row"; gone=$((gone + 1)) ;;
+    *) result="ERROR, see $out/$id"; unbuilt=$((unbuilt + 1)) ;;
+  esac
+  printf '%-5s %-32s %-20s %s\n' "$id" "${file_of[$id]}:${line_of[$id]}" "${operator_of[$id]}" "$result"
+done
+
+if [[ ${#reason_of[@]} -gt 2 ]]; then
+  echo "mutants: ${#reason_of[@]} waivers, at most 2 are allowed"
+  status=1
+fi
+if ((survived + timeouts + unbuilt + gone > 0)); then
+  status=1
+fi
+echo "mutants: $killed killed, $survived survived, $waived waived, $timeouts timed out," \
+  "$unbuilt did not build, $gone lines gone"
+exit $status
