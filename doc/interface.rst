@@ -262,28 +262,43 @@ input-current channels only.
 5.2 Error scaling
 -----------------
 
-The error of rail ``r`` is scaled by ``K = round(16 * N_full / N_active)`` from a
-constant table, which keeps the loop crossover when phases are shed. The scaled
-error is a 16-bit signed value with 4 fractional bits, so ``K = 16`` at full
-phase count. ``K`` is 16 when ``N_active`` is 0 or above ``N_full``. The table
-below gives ``K``.
+The error of rail ``r`` is scaled by ``K`` from a constant table, which keeps the
+loop crossover when phases are shed. ``K`` is ``round(16 * N_full / N_active)``
+except with one phase switching, where it is held to a third of that value.
+A single phase updates its duty once per period, and at the full-count
+crossover that hold makes the loop unstable. The scaled error is a 16-bit
+signed value with 4 fractional bits, so ``K = 16`` at full phase count. ``K`` is
+16 when ``N_active`` is 0 or above ``N_full``. The table below gives ``K``.
 
 =========  ===  ===  ===  ===  ===  ===
 N_full     N=1  N=2  N=3  N=4  N=5  N=6
 =========  ===  ===  ===  ===  ===  ===
-6          96   48   32   24   19   16
-4          64   32   21   16
-2          32   16
+6          32   48   32   24   19   16
+4          21   32   21   16
+2          11   16
 =========  ===  ===  ===  ===  ===  ===
+
+Outside REGULATE the scaled error is further shifted right arithmetically by
+``SOFT_SHIFT``. At full gain the loop pumps the output against the minimum-duty
+clamp while the set point is only a few millivolts, and the reduced gain
+tracks the soft-start ramp without that. A sample taken just before a start is
+reduced too, so it cannot kick the derivative term.
 
 5.3 Error-channel supervision
 -----------------------------
 
-While a rail is running (soft start or regulation), two conditions on its error
-channel raise a rail fault. A stale error conversion raises ERR_STALE. A
-nonzero error code that repeats unchanged on more than ``FROZEN`` consecutive
-answered samples raises ERR_FROZEN, because a working loop cannot hold a
-constant nonzero error for longer than its settling time. ``FROZEN`` = 0
+A stale error conversion while the rail is running (soft start or regulation)
+raises the rail fault ERR_STALE.
+
+A converter that freezes but keeps answering is caught by the sequencer. While
+a rail is in REGULATE with its set point at the target, it records the duty
+command when a nonzero error code first appears. When the same code is still
+being answered after the duty command has stayed more than ``FROZEN`` ticks
+away from that reference for six consecutive samples, the rail fault ERR_FROZEN
+is raised, because a working converter would have seen the output move. The
+six-sample hold keeps a one-sample derivative kick from counting. The reference restarts whenever the
+code changes, the code is zero, or the set point is moving, since a set-point
+ramp leaves a steady tracking error while the duty follows it. ``FROZEN`` = 0
 disables the check.
 
 5.4 Outputs and counters
@@ -412,9 +427,12 @@ Each rail has the states OFF, SOFT_START, REGULATE and FAULT. A rail is enabled
 when its pin and its ``CTRL.RAIL_EN`` bit are both high. Enabling an idle rail
 starts soft start, in which the set-point code rises from 0 by 1 mV every
 ``SLEW`` periods to ``TARGET`` with all of the rail's phases switching
-(``SLEW`` = 0 acts as 1). The rail enters REGULATE in the cycle after the code
-reaches the target, and in REGULATE the code follows later changes of
-``TARGET`` at the same slew. Disabling a rail returns it to OFF with a code of
+(``SLEW`` = 0 acts as 1). Soft start runs at reduced error gain (section 5.2),
+and the step to full gain kicks the derivative term by the error at that
+moment. The rail therefore enters REGULATE once the code has reached the target
+and the latest error code is within one code of zero, or after 255 periods at
+the target. In REGULATE the code follows later changes of ``TARGET`` at the
+same slew. Disabling a rail returns it to OFF with a code of
 0, and its phases stop at their next starts.
 
 The active count ``N`` changes only at period boundaries. It is 0 in OFF and
@@ -601,6 +619,14 @@ meet at one boundary, the order of section 9 applies.
 The interrupt output comes from a flop and is high in the cycle after the event
 that sets an enabled ``IRQ_STATUS`` bit.
 
+``LEARN`` follows a ``LEARN_SEL`` write without a wait state, so a read right
+after the write returns the newly selected entry. ``PE_STATUS`` latches the
+verdict and the group flag when a verdict is ready, and shows busy and the
+current window flag live. ``PE_VAR_LO`` and ``PE_VAR_HI`` are plain views of a
+value that changes once per group, so software reads HI, LO and HI again and
+retries when HI moved. A write to ``PE_VAR_INIT`` reloads ``V`` in the first
+cycle after the boundary at which it goes live.
+
 12.2 Map
 --------
 
@@ -640,8 +666,9 @@ Address     Name              Access  Reset        Fields
                                                    [25:16] TRIM_LIMIT
 0x03C       DT_CFG            RW      0x08         [7:0] BACKOFF ticks
 0x040       FE_ERR_RANGE      RW      0x7F80       [7:0] MIN, [15:8] MAX (signed)
-0x044       FE_ERR_CFG        RW      0x400000     [0] MEDIAN, [15:8] STUCK, [23:16] STALE
-0x048       FE_ERR_FROZEN     RW      0x0400       [15:0] FROZEN samples
+0x044       FE_ERR_CFG        RW      0x03400000   [0] MEDIAN, [15:8] STUCK, [23:16] STALE,
+                                                   [26:24] SOFT_SHIFT
+0x048       FE_ERR_FROZEN     RW      0x0100       [15:0] FROZEN duty movement in ticks
 0x04C       FE_IPH_RANGE      RW      0x01FF0200   [9:0] MIN, [25:16] MAX (signed)
 0x050       FE_IPH_CFG        RW      0x404001     [0] MEDIAN, [15:8] STUCK, [23:16] STALE
 0x054       FE_VIN_RANGE      RW      0x0FFF0000   [11:0] MIN, [27:16] MAX
@@ -657,7 +684,7 @@ Address     Name              Access  Reset        Fields
 0x090       PE_LIMITS         RW      0x00140008   [15:0] REJ_LIMIT, [25:16] LOAD_DELTA (100 mA)
 0x094       LEARN_SEL         RW      0            [4:0] {band, phase} select for LEARN
 0x098       LEARN             RO      0            [7:0] LH, [15:8] HL, [16] LH valid, [17] HL valid
-0x09C       OPT_STATUS        RO      --           [1:0] converged per rail, [12:8] group,
+0x09C       OPT_STATUS        RO      0            [1:0] converged per rail, [12:8] group,
                                                    [23:16] step
 0x0A0       OPT_DECISIONS     RO      0            [15:0] decisions taken
 0x0A4       PE_DP             RO      0            dP of the last group, signed

@@ -22,7 +22,6 @@ module bvr_fe_chan #(
     input wire             med_i,
     input wire [      7:0] stuck_i,
     input wire [      7:0] stale_i,
-    input wire [RUN_W-1:0] frozen_i,
 
     // Raw sample, one cycle after the port
     output wire             raw_vld_o,
@@ -38,8 +37,7 @@ module bvr_fe_chan #(
     output wire [WIDTH-1:0] smp_o,
     output wire             smp_tag_o,
     output wire             rej_o,
-    output wire             stale_o,
-    output wire             frozen_o
+    output wire             stale_o
 );
 
   localparam integer AGE_W = 8;
@@ -199,7 +197,6 @@ module bvr_fe_chan #(
   reg             smp_tag_q;
   reg             rej_q;
   reg             stale_q;
-  reg             frozen_q;
 
   assign next_vld_o = evt_s1_q;
   assign next_o     = accept ? filtered : smp_q;
@@ -211,13 +208,10 @@ module bvr_fe_chan #(
       smp_tag_q <= 1'b0;
       rej_q     <= 1'b0;
       stale_q   <= 1'b0;
-      frozen_q  <= 1'b0;
     end else begin
       smp_vld_q <= evt_s1_q;
       rej_q <= evt_s1_q & ~accept;
       stale_q <= evt_s1_q & stale_s1_q;
-      frozen_q  <= data_evt && (code_s1_q != {WIDTH{1'b0}}) &&
-                   (frozen_i != {RUN_W{1'b0}}) && (run_next > frozen_i);
       if (evt_s1_q) begin
         smp_q     <= next_o;
         smp_tag_q <= tag_s1_q;
@@ -230,6 +224,5 @@ module bvr_fe_chan #(
   assign smp_tag_o = smp_tag_q;
   assign rej_o     = rej_q;
   assign stale_o   = stale_q;
-  assign frozen_o  = frozen_q;
 
 endmodule

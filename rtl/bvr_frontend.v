@@ -34,7 +34,6 @@ module bvr_frontend #(
     input wire        bvr_regs_err_med_i,
     input wire [ 7:0] bvr_regs_err_stuck_i,
     input wire [ 7:0] bvr_regs_err_stale_i,
-    input wire [15:0] bvr_regs_err_frozen_i,
     input wire [ 2:0] bvr_regs_err_soft_shift_i,
     input wire [ 9:0] bvr_regs_iph_min_i,
     input wire [ 9:0] bvr_regs_iph_max_i,
@@ -75,7 +74,6 @@ module bvr_frontend #(
     // Counters and events
     output wire [    159:0] bvr_fe_rej_cnt_o,
     output wire [RAILS-1:0] bvr_fe_err_stale_o,
-    output wire [RAILS-1:0] bvr_fe_err_frozen_o,
     output wire             bvr_fe_rej_evt_o
 );
 
@@ -105,7 +103,6 @@ module bvr_frontend #(
       wire                 next_vld;
       wire [BVR_ERR_W-1:0] next;
       wire                 stale;
-      wire                 frozen;
       wire                 unused_raw_vld;
       wire [BVR_ERR_W-1:0] unused_raw;
       wire                 unused_raw_tag;
@@ -114,7 +111,7 @@ module bvr_frontend #(
       bvr_fe_chan #(
           .WIDTH (BVR_ERR_W),
           .SIGNED(1),
-          .RUN_W (BVR_CNT16_W)
+          .RUN_W (8)
       ) u_chan (
           .clk       (clk),
           .rst_n     (rst_n),
@@ -127,7 +124,6 @@ module bvr_frontend #(
           .med_i     (bvr_regs_err_med_i),
           .stuck_i   (bvr_regs_err_stuck_i),
           .stale_i   (bvr_regs_err_stale_i),
-          .frozen_i  (bvr_regs_err_frozen_i),
           .raw_vld_o (unused_raw_vld),
           .raw_o     (unused_raw),
           .raw_tag_o (unused_raw_tag),
@@ -137,8 +133,7 @@ module bvr_frontend #(
           .smp_o     (bvr_fe_verr_o[r*BVR_ERR_W+:BVR_ERR_W]),
           .smp_tag_o (unused_smp_tag),
           .rej_o     (err_rej[r]),
-          .stale_o   (stale),
-          .frozen_o  (frozen)
+          .stale_o   (stale)
       );
 
       // Phase-count scaling
@@ -180,23 +175,22 @@ module bvr_frontend #(
 
       // Soft start runs at reduced gain. At full gain the loop pumps the
       // output against the minimum-duty clamp while the set point is low.
+      // Samples taken before the rail starts are reduced too, so the first
+      // sample of a start does not kick the derivative term.
       wire [1:0] state = bvr_seq_state_i[r*2+:2];
-      wire soft_start = (state == BVR_RAIL_SOFT_START);
+      wire reduced = (state != BVR_RAIL_REGULATE);
       wire signed [BVR_ERRS_W-1:0] soft_product = $signed(product) >>> bvr_regs_err_soft_shift_i;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           err_q <= {BVR_ERRS_W{1'b0}};
         end else if (next_vld) begin
-          err_q <= soft_start ? soft_product : product;
+          err_q <= reduced ? soft_product : product;
         end
       end
 
       assign bvr_fe_err_o[r*BVR_ERRS_W+:BVR_ERRS_W] = err_q;
       assign bvr_fe_err_stale_o[r]                  = stale & bvr_seq_run_i[r];
-      // A ramp leaves a constant tracking error, so the frozen check waits
-      // for regulation.
-      assign bvr_fe_err_frozen_o[r]                 = frozen & (state == BVR_RAIL_REGULATE);
     end
   endgenerate
 
@@ -218,7 +212,6 @@ module bvr_frontend #(
       wire                 unused_next_vld;
       wire [BVR_IPH_W-1:0] unused_next;
       wire                 unused_stale;
-      wire                 unused_frozen;
 
       bvr_fe_chan #(
           .WIDTH (BVR_IPH_W),
@@ -236,7 +229,6 @@ module bvr_frontend #(
           .med_i     (bvr_regs_iph_med_i),
           .stuck_i   (bvr_regs_iph_stuck_i),
           .stale_i   (bvr_regs_iph_stale_i),
-          .frozen_i  (8'd0),
           .raw_vld_o (bvr_fe_iph_raw_vld_o[k]),
           .raw_o     (bvr_fe_iph_raw_o[k*BVR_IPH_W+:BVR_IPH_W]),
           .raw_tag_o (bvr_fe_iph_raw_pre_o[k]),
@@ -246,8 +238,7 @@ module bvr_frontend #(
           .smp_o     (bvr_fe_iph_o[k*BVR_IPH_W+:BVR_IPH_W]),
           .smp_tag_o (bvr_fe_iph_pre_o[k]),
           .rej_o     (rej[2+k]),
-          .stale_o   (unused_stale),
-          .frozen_o  (unused_frozen)
+          .stale_o   (unused_stale)
       );
     end
   endgenerate
@@ -264,7 +255,6 @@ module bvr_frontend #(
   wire [BVR_VIN_W-1:0] unused_vin_next;
   wire                 unused_vin_tag;
   wire                 unused_vin_stale;
-  wire                 unused_vin_frozen;
   wire                 unused_iin_raw_vld;
   wire [BVR_IIN_W-1:0] unused_iin_raw;
   wire                 unused_iin_raw_tag;
@@ -272,7 +262,6 @@ module bvr_frontend #(
   wire [BVR_IIN_W-1:0] unused_iin_next;
   wire                 unused_iin_tag;
   wire                 unused_iin_stale;
-  wire                 unused_iin_frozen;
 
   bvr_fe_chan #(
       .WIDTH (BVR_VIN_W),
@@ -290,7 +279,6 @@ module bvr_frontend #(
       .med_i     (bvr_regs_vin_med_i),
       .stuck_i   (bvr_regs_vin_stuck_i),
       .stale_i   (bvr_regs_vin_stale_i),
-      .frozen_i  (8'd0),
       .raw_vld_o (unused_vin_raw_vld),
       .raw_o     (unused_vin_raw),
       .raw_tag_o (unused_vin_raw_tag),
@@ -300,8 +288,7 @@ module bvr_frontend #(
       .smp_o     (bvr_fe_vin_o),
       .smp_tag_o (unused_vin_tag),
       .rej_o     (rej[CH_VIN]),
-      .stale_o   (unused_vin_stale),
-      .frozen_o  (unused_vin_frozen)
+      .stale_o   (unused_vin_stale)
   );
 
   bvr_fe_chan #(
@@ -320,7 +307,6 @@ module bvr_frontend #(
       .med_i     (bvr_regs_iin_med_i),
       .stuck_i   (bvr_regs_iin_stuck_i),
       .stale_i   (bvr_regs_iin_stale_i),
-      .frozen_i  (8'd0),
       .raw_vld_o (unused_iin_raw_vld),
       .raw_o     (unused_iin_raw),
       .raw_tag_o (unused_iin_raw_tag),
@@ -330,8 +316,7 @@ module bvr_frontend #(
       .smp_o     (bvr_fe_iin_o),
       .smp_tag_o (unused_iin_tag),
       .rej_o     (rej[CH_IIN]),
-      .stale_o   (unused_iin_stale),
-      .frozen_o  (unused_iin_frozen)
+      .stale_o   (unused_iin_stale)
   );
 
   // Pair the two samples of one request

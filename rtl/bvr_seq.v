@@ -28,7 +28,8 @@ module bvr_seq #(
     input wire [ RAILS*8-1:0] bvr_fe_verr_i,
     input wire [ RAILS*4-1:0] bvr_prot_fault_i,
     input wire [   RAILS-1:0] bvr_fe_err_stale_i,
-    input wire [   RAILS-1:0] bvr_fe_err_frozen_i,
+    input wire [RAILS*14-1:0] bvr_comp_duty_i,
+    input wire [        15:0] bvr_regs_err_frozen_i,
     input wire [   RAILS-1:0] bvr_opt_shoot_fault_i,
     input wire                bvr_dpwm_period_i,
 
@@ -64,7 +65,7 @@ module bvr_seq #(
       assign cause[BVR_FLT_UV]         = bvr_prot_fault_i[r*BVR_PFLT_W+BVR_PFLT_UV];
       assign cause[BVR_FLT_STAGE]      = bvr_prot_fault_i[r*BVR_PFLT_W+BVR_PFLT_STAGE];
       assign cause[BVR_FLT_ERR_STALE]  = bvr_fe_err_stale_i[r];
-      assign cause[BVR_FLT_ERR_FROZEN] = bvr_fe_err_frozen_i[r];
+      assign cause[BVR_FLT_ERR_FROZEN] = 1'b0;
       assign cause[BVR_FLT_SHOOT]      = bvr_opt_shoot_fault_i[r];
       assign cause[BVR_FLT_RSVD]       = 1'b0;
 
@@ -88,6 +89,8 @@ module bvr_seq #(
           .irail_vld_i(bvr_prot_irail_vld_i),
           .err_vld_i  (bvr_fe_err_vld_i[r]),
           .verr_i     (bvr_fe_verr_i[r*BVR_ERR_W+:BVR_ERR_W]),
+          .duty_i     (bvr_comp_duty_i[r*BVR_DUTY_W+:BVR_DUTY_W]),
+          .frozen_i   (bvr_regs_err_frozen_i),
           .cause_i    (cause),
           .state_o    (bvr_seq_state_o[r*2+:2]),
           .vset_o     (bvr_seq_vset_o[r*BVR_VSET_W+:BVR_VSET_W]),

@@ -26,6 +26,8 @@ module bvr_seq_rail #(
     input wire        irail_vld_i,
     input wire        err_vld_i,
     input wire [ 7:0] verr_i,
+    input wire [13:0] duty_i,
+    input wire [15:0] frozen_i,
     input wire [ 7:0] cause_i,
 
     output wire [1:0] state_o,
@@ -50,6 +52,8 @@ module bvr_seq_rail #(
   localparam integer FILT_SHIFT = 4;
   localparam integer ACC_W = BVR_IRAIL_W + FILT_SHIFT + 1;
   localparam integer LIM_W = BVR_IRAIL_W + 1;
+  localparam [2:0] FRZ_HOLD = 3'd5;
+  localparam [7:0] SETTLE_TIMEOUT = 8'd255;
 
   reg [1:0] state_q;
   reg [1:0] state_d;
@@ -67,11 +71,58 @@ module bvr_seq_rail #(
   wire running = (state_q == BVR_RAIL_SOFT_START) || (state_q == BVR_RAIL_REGULATE);
 
   // ---------------------------------------------------------------------------
+  // Frozen error channel
+  // ---------------------------------------------------------------------------
+  // A converter that keeps answering with one nonzero code while the loop moves
+  // the duty far is taken as frozen. The reference restarts whenever the code
+  // changes or the set point moves, because a ramp leaves a steady tracking
+  // error while the duty follows it. The distance must hold for a whole period
+  // of samples, so a one-sample derivative kick does not count.
+  reg  [BVR_DUTY_W-1:0] frz_ref_q;
+  reg  [ BVR_ERR_W-1:0] frz_code_q;
+  reg                   frz_armed_q;
+  reg                   frz_hit_q;
+  reg  [           2:0] frz_count_q;
+
+  wire                  regulating = (state_q == BVR_RAIL_REGULATE);
+  wire                  frz_restart = !regulating || (vset_q != target_i) ||
+                                      (verr_i == {BVR_ERR_W{1'b0}}) || !frz_armed_q ||
+                                      (verr_i != frz_code_q);
+  wire [BVR_DUTY_W:0]   frz_delta = (duty_i >= frz_ref_q) ? {1'b0, duty_i} - {1'b0, frz_ref_q} :
+                                                             {1'b0, frz_ref_q} - {1'b0, duty_i};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frz_ref_q   <= {BVR_DUTY_W{1'b0}};
+      frz_code_q  <= {BVR_ERR_W{1'b0}};
+      frz_armed_q <= 1'b0;
+      frz_hit_q   <= 1'b0;
+      frz_count_q <= 3'd0;
+    end else begin
+      frz_hit_q <= 1'b0;
+      if (err_vld_i) begin
+        if (frz_restart) begin
+          frz_ref_q   <= duty_i;
+          frz_code_q  <= verr_i;
+          frz_armed_q <= regulating;
+          frz_count_q <= 3'd0;
+        end else if (frozen_i != 16'd0 && {1'b0, frz_delta} > frozen_i) begin
+          if (frz_count_q == FRZ_HOLD) frz_hit_q <= 1'b1;
+          else frz_count_q <= frz_count_q + 3'd1;
+        end else begin
+          frz_count_q <= 3'd0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Fault latch
   // ---------------------------------------------------------------------------
   // Only a stage fault is taken outside soft start and regulation, so an
   // undervoltage behind an OV crowbar does not turn the crowbar into all-off.
-  wire [BVR_FAULTS-1:0] fault_set = cause_i & (running ? {BVR_FAULTS{1'b1}} : STAGE_BIT);
+  wire [BVR_FAULTS-1:0] cause_all = cause_i | ({{(BVR_FAULTS - 1) {1'b0}}, frz_hit_q} << BVR_FLT_ERR_FROZEN);
+  wire [BVR_FAULTS-1:0] fault_set = cause_all & (running ? {BVR_FAULTS{1'b1}} : STAGE_BIT);
   wire [BVR_FAULTS-1:0] fault_d = (fault_q & ~fault_clr_i) | fault_set;
   wire fault_new = |(fault_set & ~fault_q);
 
@@ -90,6 +141,31 @@ module bvr_seq_rail #(
   end
 
   // ---------------------------------------------------------------------------
+  // Soft-start exit
+  // ---------------------------------------------------------------------------
+  // Soft start runs at reduced error gain, and the step to full gain kicks the
+  // derivative term by the error at that moment. The rail therefore waits at
+  // the target until the error is within one code, or for 255 periods.
+  reg       err_near_q;
+  reg [7:0] settle_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_near_q   <= 1'b0;
+      settle_cnt_q <= 8'd0;
+    end else begin
+      if (err_vld_i) begin
+        err_near_q <= (verr_i == 8'd0) || (verr_i == 8'd1) || (verr_i == 8'hFF);
+      end
+      if (state_q != BVR_RAIL_SOFT_START || vset_q != target_i) begin
+        settle_cnt_q <= 8'd0;
+      end else if (period_i && settle_cnt_q != SETTLE_TIMEOUT) begin
+        settle_cnt_q <= settle_cnt_q + 8'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Rail state
   // ---------------------------------------------------------------------------
   always @(*) begin
@@ -103,7 +179,8 @@ module bvr_seq_rail #(
         end
         BVR_RAIL_SOFT_START: begin
           if (!enable_i) state_d = BVR_RAIL_OFF;
-          else if (vset_q == target_i) state_d = BVR_RAIL_REGULATE;
+          else if (vset_q == target_i && (err_near_q || settle_cnt_q == SETTLE_TIMEOUT))
+            state_d = BVR_RAIL_REGULATE;
         end
         BVR_RAIL_REGULATE: begin
           if (!enable_i) state_d = BVR_RAIL_OFF;

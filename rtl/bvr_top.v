@@ -115,7 +115,6 @@ module bvr_top #(
   wire [15:0]                  bvr_fe_win_rej;
   wire [159:0]                 bvr_fe_rej_cnt;
   wire [RAILS-1:0]             bvr_fe_err_stale;
-  wire [RAILS-1:0]             bvr_fe_err_frozen;
   wire                         bvr_fe_rej_evt;
 
   // Compensator
@@ -292,7 +291,6 @@ module bvr_top #(
       .bvr_regs_err_med_i   (bvr_regs_err_med),
       .bvr_regs_err_stuck_i (bvr_regs_err_stuck),
       .bvr_regs_err_stale_i (bvr_regs_err_stale),
-      .bvr_regs_err_frozen_i(bvr_regs_err_frozen),
       .bvr_regs_err_soft_shift_i(bvr_regs_err_soft_shift),
       .bvr_regs_iph_min_i   (bvr_regs_iph_min),
       .bvr_regs_iph_max_i   (bvr_regs_iph_max),
@@ -325,7 +323,6 @@ module bvr_top #(
       .bvr_fe_win_rej_o     (bvr_fe_win_rej),
       .bvr_fe_rej_cnt_o     (bvr_fe_rej_cnt),
       .bvr_fe_err_stale_o   (bvr_fe_err_stale),
-      .bvr_fe_err_frozen_o  (bvr_fe_err_frozen),
       .bvr_fe_rej_evt_o     (bvr_fe_rej_evt)
   );
 
@@ -453,7 +450,8 @@ module bvr_top #(
       .bvr_fe_verr_i         (bvr_fe_verr),
       .bvr_prot_fault_i      (bvr_prot_fault),
       .bvr_fe_err_stale_i    (bvr_fe_err_stale),
-      .bvr_fe_err_frozen_i   (bvr_fe_err_frozen),
+      .bvr_comp_duty_i       (bvr_comp_duty),
+      .bvr_regs_err_frozen_i (bvr_regs_err_frozen),
       .bvr_opt_shoot_fault_i (bvr_opt_shoot_fault),
       .bvr_dpwm_period_i     (bvr_dpwm_period),
       .bvr_seq_state_o       (bvr_seq_state),

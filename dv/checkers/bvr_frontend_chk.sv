@@ -29,7 +29,6 @@ module bvr_frontend_chk #(
     input logic [        15:0] bvr_fe_win_rej_o,
     input logic [       159:0] bvr_fe_rej_cnt_o,
     input logic [   RAILS-1:0] bvr_fe_err_stale_o,
-    input logic [   RAILS-1:0] bvr_fe_err_frozen_o,
     input logic                bvr_fe_rej_evt_o
 );
 
@@ -57,7 +56,6 @@ module bvr_frontend_chk #(
         bvr_fe_rej_cnt_o,
         bvr_fe_win_rej_o,
         bvr_fe_err_stale_o,
-        bvr_fe_err_frozen_o,
         bvr_fe_rej_evt_o
       }
   ));
@@ -86,7 +84,7 @@ module bvr_frontend_chk #(
 
     always_ff @(posedge clk) begin
       nactive_prev <= bvr_seq_nactive_i[r*3+:3];
-      soft_prev    <= bvr_seq_state_i[r*2+:2] == 2'd1;
+      soft_prev    <= bvr_seq_state_i[r*2+:2] != 2'd2;
       shift_prev   <= bvr_regs_err_soft_shift_i;
     end
 
@@ -107,12 +105,6 @@ module bvr_frontend_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         bvr_fe_err_stale_o[r] |-> bvr_fe_err_vld_o[r] && bvr_seq_run_i[r]);
 
-    a_frozen_with_sample :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        bvr_fe_err_frozen_o[r] |-> bvr_fe_err_vld_o[r] && bvr_seq_run_i[r] &&
-        !bvr_fe_err_stale_o[r] && $past(
-        bvr_err_vld_i[r], 2
-    ));
   end
 
   // ---------------------------------------------------------------------------

@@ -112,7 +112,7 @@ localparam [7:0]  BVR_RST_BACKOFF      = 8'd8;
 
 localparam [7:0]  BVR_RST_ERR_MIN     = 8'h80;
 localparam [7:0]  BVR_RST_ERR_MAX     = 8'h7F;
-localparam [15:0] BVR_RST_ERR_FROZEN  = 16'd1024;
+localparam [15:0] BVR_RST_ERR_FROZEN  = 16'd256;
 localparam [9:0]  BVR_RST_IPH_MIN     = 10'h200;
 localparam [9:0]  BVR_RST_IPH_MAX     = 10'h1FF;
 localparam [11:0] BVR_RST_VI_MIN      = 12'd0;

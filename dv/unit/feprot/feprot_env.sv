@@ -52,7 +52,6 @@ module feprot_env #(
   logic                err_med;
   logic [         7:0] err_stuck;
   logic [         7:0] err_stale;
-  logic [        15:0] err_frozen;
   logic [         2:0] err_soft_shift;
   logic [         9:0] iph_min;
   logic [         9:0] iph_max;
@@ -96,7 +95,6 @@ module feprot_env #(
   logic [        15:0] fe_win_rej;
   logic [       159:0] fe_rej_cnt;
   logic [   RAILS-1:0] fe_err_stale;
-  logic [   RAILS-1:0] fe_err_frozen;
   logic                fe_rej_evt;
   logic [         5:0] prot_oc_cut;
   logic [        59:0] prot_trim;
@@ -134,7 +132,6 @@ module feprot_env #(
       .bvr_regs_err_med_i   (err_med),
       .bvr_regs_err_stuck_i (err_stuck),
       .bvr_regs_err_stale_i (err_stale),
-      .bvr_regs_err_frozen_i(err_frozen),
       .bvr_regs_err_soft_shift_i(err_soft_shift),
       .bvr_regs_iph_min_i   (iph_min),
       .bvr_regs_iph_max_i   (iph_max),
@@ -167,7 +164,6 @@ module feprot_env #(
       .bvr_fe_win_rej_o     (fe_win_rej),
       .bvr_fe_rej_cnt_o     (fe_rej_cnt),
       .bvr_fe_err_stale_o   (fe_err_stale),
-      .bvr_fe_err_frozen_o  (fe_err_frozen),
       .bvr_fe_rej_evt_o     (fe_rej_evt)
   );
 
@@ -249,7 +245,6 @@ module feprot_env #(
   // Coverage of the stimulus
   int              cov_err;
   int              cov_stale;
-  int              cov_frozen;
   int              cov_rej;
   int              cov_pairs;
   int              cov_cut;
@@ -382,17 +377,14 @@ module feprot_env #(
         rej_now[r] = seen.rej;
         begin
           int scaled = seen.value * scale_of(r, nactive_last[r]);
-          if (state_last[r] == SOFT_START) scaled = scaled >>> int'(err_soft_shift);
+          if (state_last[r] != REGULATE) scaled = scaled >>> int'(err_soft_shift);
           if (sext(32'(fe_err[r*16+:16]), 16) != scaled)
             fail($sformatf("err%0d scaled %0d, expected %0d", r, sext(32'(fe_err[r*16+:16]), 16),
                            scaled));
         end
         if (fe_err_stale[r] != (seen.stale && run[r])) fail($sformatf("err%0d stale flag", r));
-        if (fe_err_frozen[r] != (seen.frozen && state[r*2+:2] == REGULATE))
-          fail($sformatf("err%0d frozen flag", r));
         cov_stale += int'(fe_err_stale[r]);
-        cov_frozen += int'(fe_err_frozen[r]);
-      end else if (fe_err_stale[r] || fe_err_frozen[r]) begin
+      end else if (fe_err_stale[r]) begin
         fail($sformatf("err%0d flag without sample", r));
       end
     end
@@ -687,7 +679,6 @@ module feprot_env #(
     err_med     = 1'($urandom_range(1));
     err_stuck   = ($urandom_range(1) != 0) ? 8'd5 : 8'd0;
     err_stale   = 8'd12;
-    err_frozen  = 16'd6;
     err_soft_shift = 3'($urandom_range(7));
     iph_min     = 10'(-400);
     iph_max     = 10'd400;
@@ -714,13 +705,12 @@ module feprot_env #(
     trim_limit  = ($urandom_range(1) != 0) ? 10'd40 : 10'd600;
 
     for (int r = 0; r < RAILS; r++) begin
-      err_model[r]           = new(8, 1, 65535);
+      err_model[r]           = new(8, 1, 255);
       err_model[r].min_code  = -100;
       err_model[r].max_code  = 100;
       err_model[r].median_on = err_med;
       err_model[r].stuck     = int'(err_stuck);
       err_model[r].stale     = int'(err_stale);
-      err_model[r].frozen    = int'(err_frozen);
     end
     for (int k = 0; k < 6; k++) begin
       iph_model[k]           = new(10, 1, 255);
@@ -781,7 +771,6 @@ module feprot_env #(
     irail_due       = -1;
     cov_err         = 0;
     cov_stale       = 0;
-    cov_frozen      = 0;
     cov_rej         = 0;
     cov_pairs       = 0;
     cov_cut         = 0;
@@ -860,17 +849,16 @@ module feprot_env #(
       step_models();
     end
 
-    if (cov_err == 0 || cov_stale == 0 || cov_frozen == 0 || cov_rej == 0 || cov_pairs == 0 ||
+    if (cov_err == 0 || cov_stale == 0 || cov_rej == 0 || cov_pairs == 0 ||
         cov_cut == 0 || cov_shoot == 0 || cov_trim == 0 || cov_trim_limit == 0 ||
         cov_fault[0] == 0 || cov_fault[1] == 0 || cov_fault[2] == 0 || cov_fault[3] == 0) begin
       fail($sformatf(
            {
-             "stimulus missed a case: err %0d stale %0d frozen %0d rej %0d pairs %0d ",
+             "stimulus missed a case: err %0d stale %0d rej %0d pairs %0d ",
              "cut %0d shoot %0d trim %0d at limit %0d faults %0d %0d %0d %0d"
            },
            cov_err,
            cov_stale,
-           cov_frozen,
            cov_rej,
            cov_pairs,
            cov_cut,

@@ -9,7 +9,6 @@ package feprot_pkg;
     int value;
     bit rej;
     bit stale;
-    bit frozen;
     bit tag;
   } sample_t;
 
@@ -43,7 +42,6 @@ package feprot_pkg;
     bit median_on;
     int stuck;
     int stale;
-    int frozen;
 
     // Conversion and history
     bit busy;
@@ -85,7 +83,6 @@ package feprot_pkg;
         sample.due    = cycle + 2;
         sample.tag    = tag;
         sample.stale  = timed_out;
-        sample.frozen = 0;
         accept        = 0;
         if (answered) begin
           raw.due  = cycle + 1;
@@ -105,7 +102,6 @@ package feprot_pkg;
             history.push_front(code);
             if (history.size() > 2) void'(history.pop_back());
           end
-          sample.frozen = code != 0 && frozen != 0 && run > frozen;
         end
         sample.rej   = !accept;
         sample.value = held;

@@ -326,7 +326,7 @@ module regs_harness #(
       12'h03C: begin access = RW;  reset = 32'h0000_0008; mask = 32'h0000_00FF; end
       12'h040: begin access = RW;  reset = 32'h0000_7F80; mask = 32'h0000_FFFF; end
       12'h044: begin access = RW;  reset = 32'h0340_0000; mask = 32'h07FF_FF01; end
-      12'h048: begin access = RW;  reset = 32'h0000_0400; mask = 32'h0000_FFFF; end
+      12'h048: begin access = RW;  reset = 32'h0000_0100; mask = 32'h0000_FFFF; end
       12'h04C: begin access = RW;  reset = 32'h01FF_0200; mask = 32'h03FF_03FF; end
       12'h050: begin access = RW;  reset = 32'h0040_4001; mask = 32'h00FF_FF01; end
       12'h054: begin access = RW;  reset = 32'h0FFF_0000; mask = 32'h0FFF_0FFF; end

@@ -52,7 +52,8 @@ module seqopt_harness #(
   logic        [      7:0] verr         [ RAILS];
   logic        [      3:0] prot_fault   [ RAILS];
   logic        [RAILS-1:0] err_stale;
-  logic        [RAILS-1:0] err_frozen;
+  logic        [     13:0] duty         [ RAILS];
+  logic        [     15:0] frozen_lim;
 
   logic        [      5:0] dt_wr;
   logic        [      7:0] dt_lh        [PHASES];
@@ -71,6 +72,7 @@ module seqopt_harness #(
   // ---------------------------------------------------------------------------
   logic [RAILS*10-1:0] p_target, p_add_thr, p_shed_thr;
   logic [RAILS*8-1:0] p_slew, p_dwell, p_err_band, p_fault_clr, p_verr;
+  logic [RAILS*14-1:0] p_duty;
   logic [RAILS*3-1:0] p_force_n;
   logic [RAILS*13-1:0] p_irail, p_hyst;
   logic [ RAILS*4-1:0] p_prot_fault;
@@ -88,6 +90,7 @@ module seqopt_harness #(
       p_err_band[r*8+:8]   = err_band[r];
       p_fault_clr[r*8+:8]  = fault_clr[r];
       p_verr[r*8+:8]       = verr[r];
+      p_duty[r*14+:14]     = duty[r];
       p_force_n[r*3+:3]    = force_n[r];
       p_irail[r*13+:13]    = irail[r];
       p_hyst[r*13+:13]     = hyst[r];
@@ -141,7 +144,8 @@ module seqopt_harness #(
       .bvr_fe_verr_i        (p_verr),
       .bvr_prot_fault_i     (p_prot_fault),
       .bvr_fe_err_stale_i   (err_stale),
-      .bvr_fe_err_frozen_i  (err_frozen),
+      .bvr_comp_duty_i      (p_duty),
+      .bvr_regs_err_frozen_i(frozen_lim),
       .bvr_opt_shoot_fault_i(opt_shoot_fault),
       .bvr_dpwm_period_i    (period),
       .bvr_seq_state_o      (seq_state),
@@ -440,13 +444,11 @@ module seqopt_harness #(
       FLT_UV:         prot_fault[r][2] = 1'b1;
       FLT_STAGE:      prot_fault[r][3] = 1'b1;
       FLT_ERR_STALE:  err_stale[r] = 1'b1;
-      FLT_ERR_FROZEN: err_frozen[r] = 1'b1;
       default:        ;
     endcase
     step();
     prot_fault[r] = '0;
     err_stale[r]  = 1'b0;
-    err_frozen[r] = 1'b0;
   endtask
 
   task automatic clear_faults(int r, logic [7:0] bits);
@@ -470,7 +472,8 @@ module seqopt_harness #(
     auto_shed    = '0;
     err_vld      = '0;
     err_stale    = '0;
-    err_frozen   = '0;
+    frozen_lim   = 16'd256;
+    foreach (duty[r]) duty[r] = 14'd1000;
     dt_wr        = '0;
     floor_wr     = '0;
     shoot        = '0;
@@ -523,6 +526,7 @@ module seqopt_harness #(
       "seq_soft_start": test_seq_soft_start();
       "seq_shed":       test_seq_shed();
       "seq_fault":      test_seq_fault();
+      "seq_frozen":     test_seq_frozen();
       "dtopt_random":   test_dtopt_random();
       "dtopt_ceiling":  test_dtopt_ceiling();
       default:          fail($sformatf("unknown test '%s'", test_name));

@@ -5,6 +5,15 @@
 // ---------------------------------------------------------------------------
 // Soft start, slew in regulation, disable
 // ---------------------------------------------------------------------------
+task automatic err_sample(int r, int code, int duty_now);
+  verr[r]    = 8'(code);
+  duty[r]    = 14'(duty_now);
+  err_vld[r] = 1'b1;
+  step();
+  err_vld[r] = 1'b0;
+  step(20);
+endtask
+
 task automatic test_seq_soft_start();
   int ss_periods[RAILS];
   bit in_regulate[RAILS];
@@ -17,6 +26,9 @@ task automatic test_seq_soft_start();
     in_regulate[r] = 0;
   end
   step(7);
+
+  // A zero error lets soft start end as soon as the target is reached
+  for (int r = 0; r < RAILS; r++) err_sample(r, 0, 1000);
   sync_rail_en = '1;
   regs_rail_en = '1;
   step();
@@ -94,6 +106,7 @@ task automatic test_seq_shed();
     shed_thr[r] = 10'd80;
     irail[r]    = 13'sd10;
   end
+  for (int r = 0; r < RAILS; r++) err_sample(r, 0, 1000);
   sync_rail_en = '1;
   regs_rail_en = '1;
   repeat (8) past_boundary();
@@ -217,7 +230,7 @@ task automatic test_seq_fault();
     expect_eq("restart", state_of(r), SOFT_START);
 
     // Remaining causes while running
-    for (int c = FLT_OC; c <= FLT_ERR_FROZEN; c++) begin
+    for (int c = FLT_OC; c < FLT_ERR_FROZEN; c++) begin
       if (c == FLT_OV || c == FLT_STAGE) continue;
       step(5);
       pulse_cause(r, c);
@@ -311,6 +324,7 @@ endtask
 task automatic test_dtopt_ceiling();
   check_store = 1'b1;
   for (int r = 0; r < RAILS; r++) target[r] = 10'd2;
+  for (int r = 0; r < RAILS; r++) err_sample(r, 0, 1000);
   sync_rail_en = '1;
   regs_rail_en = '1;
   repeat (6) past_boundary();
@@ -370,4 +384,64 @@ task automatic test_dtopt_ceiling();
   end
   step(2);
   check_store = 1'b0;
+endtask
+
+// ---------------------------------------------------------------------------
+// Frozen error channel: one nonzero code while the duty walks away
+// ---------------------------------------------------------------------------
+
+task automatic test_seq_frozen();
+  int d;
+  for (int r = 0; r < RAILS; r++) begin
+    target[r] = 10'd4;
+    slew[r]   = 8'd1;
+  end
+  step(7);
+  for (int r = 0; r < RAILS; r++) err_sample(r, 0, 1000);
+  sync_rail_en = '1;
+  regs_rail_en = '1;
+  for (int i = 0; i < 20 * PERIOD; i++) step();
+
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state before the frozen code", state_of(r), REGULATE);
+
+    // Changing codes never trip, whatever the duty does
+    d = 1000;
+    for (int i = 0; i < 60; i++) begin
+      d += 20;
+      err_sample(r, (i % 2 != 0) ? -3 : -2, d);
+    end
+    expect_eq("changing codes", int'(fault_of(r)), 0);
+
+    // A zero code never trips
+    for (int i = 0; i < 60; i++) begin
+      d -= 20;
+      err_sample(r, 0, d);
+    end
+    expect_eq("zero code", int'(fault_of(r)), 0);
+
+    // One code while the duty moves 256 ticks is allowed. One more tick held
+    // for six samples trips, and a one-sample excursion does not.
+    err_sample(r, -3, 1000);
+    for (int i = 1; i <= 16; i++) err_sample(r, -3, 1000 + 16 * i);
+    expect_eq("duty moved 256 ticks", int'(fault_of(r)), 0);
+    err_sample(r, -3, 1257);
+    err_sample(r, -3, 1200);
+    for (int i = 0; i < 5; i++) err_sample(r, -3, 1257);
+    expect_eq("duty moved 257 ticks for five samples", int'(fault_of(r)), 0);
+    err_sample(r, -3, 1257);
+    step(2);
+    expect_eq("duty moved 257 ticks", int'(fault_of(r)), 1 << FLT_ERR_FROZEN);
+    expect_eq("all-off on a frozen code", int'(seq_all_off[r]), 1);
+    clear_faults(r, 8'(1 << FLT_ERR_FROZEN));
+    err_sample(r, 0, 1000);
+    for (int i = 0; i < 20 * PERIOD; i++) step();
+
+    // A set-point ramp restarts the reference on every sample
+    expect_eq("state after restart", state_of(r), REGULATE);
+    target[r] = 10'd200;
+    for (int i = 0; i < 40; i++) err_sample(r, -3, 1000 + 40 * i);
+    expect_eq("ramp with a steady tracking error", int'(fault_of(r)), 0);
+    target[r] = 10'd4;
+  end
 endtask
