@@ -1,0 +1,95 @@
+// =============================================================================
+// bvr_binds.sv : checker and reference model binds on bvr_top
+// =============================================================================
+
+`timescale 1ps / 1ps
+
+bind bvr_top bvr_gate_chk u_gate_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .bvr_gate_hs_o   (bvr_gate_hs_o),
+    .bvr_gate_ls_o   (bvr_gate_ls_o),
+    .bvr_fine_hs_o   (bvr_fine_hs_o),
+    .bvr_fine_ls_o   (bvr_fine_ls_o),
+    .bvr_dpwm_latch  (bvr_dpwm_latch),
+    .bvr_dpwm_start  (bvr_dpwm_start),
+    .bvr_opt_floor_lh(bvr_opt_floor_lh),
+    .bvr_opt_floor_hl(bvr_opt_floor_hl)
+);
+
+bind bvr_top bvr_offset_chk #(
+    .RAILS(RAILS)
+) u_offset_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .bvr_gate_ls_o   (bvr_gate_ls_o),
+    .bvr_fine_ls_o   (bvr_fine_ls_o),
+    .bvr_seq_phase_on(bvr_seq_phase_on),
+    .bvr_seq_state   (bvr_seq_state),
+    .bvr_seq_nactive (bvr_seq_nactive)
+);
+
+bind bvr_top bvr_apb_chk u_apb_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .bvr_psel_i   (bvr_psel_i),
+    .bvr_penable_i(bvr_penable_i),
+    .bvr_pwrite_i (bvr_pwrite_i),
+    .bvr_paddr_i  (bvr_paddr_i),
+    .bvr_pwdata_i (bvr_pwdata_i),
+    .bvr_pstrb_i  (bvr_pstrb_i),
+    .bvr_pprot_i  (bvr_pprot_i),
+    .bvr_prdata_o (bvr_prdata_o),
+    .bvr_pready_o (bvr_pready_o),
+    .bvr_pslverr_o(bvr_pslverr_o),
+    .bvr_irq_o    (bvr_irq_o)
+);
+
+bind bvr_top bvr_edge_model #(
+    .RAILS(RAILS)
+) u_edge_model (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .bvr_gate_hs_o     (bvr_gate_hs_o),
+    .bvr_gate_ls_o     (bvr_gate_ls_o),
+    .bvr_fine_hs_o     (bvr_fine_hs_o),
+    .bvr_fine_ls_o     (bvr_fine_ls_o),
+    .bvr_dpwm_latch    (bvr_dpwm_latch),
+    .bvr_dpwm_start    (bvr_dpwm_start),
+    .bvr_comp_duty     (bvr_comp_duty),
+    .bvr_prot_trim     (bvr_prot_trim),
+    .bvr_opt_dt_lh     (bvr_opt_dt_lh),
+    .bvr_opt_dt_hl     (bvr_opt_dt_hl),
+    .bvr_opt_floor_lh  (bvr_opt_floor_lh),
+    .bvr_opt_floor_hl  (bvr_opt_floor_hl),
+    .bvr_regs_min_pulse(bvr_regs_min_pulse),
+    .bvr_seq_state     (bvr_seq_state),
+    .bvr_seq_nactive   (bvr_seq_nactive),
+    .bvr_seq_phase_on  (bvr_seq_phase_on),
+    .bvr_prot_oc_cut   (bvr_prot_oc_cut),
+    .bvr_seq_all_off   (bvr_seq_all_off),
+    .bvr_seq_crowbar   (bvr_seq_crowbar)
+);
+
+bind bvr_top bvr_comp_ref #(
+    .RAILS(RAILS)
+) u_comp_ref (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .bvr_err_req_o    (bvr_err_req_o),
+    .bvr_err_vld_i    (bvr_err_vld_i),
+    .bvr_err_data_i   (bvr_err_data_i),
+    .bvr_psel_i       (bvr_psel_i),
+    .bvr_penable_i    (bvr_penable_i),
+    .bvr_pwrite_i     (bvr_pwrite_i),
+    .bvr_paddr_i      (bvr_paddr_i),
+    .bvr_pwdata_i     (bvr_pwdata_i),
+    .bvr_pstrb_i      (bvr_pstrb_i),
+    .bvr_pready_o     (bvr_pready_o),
+    .bvr_pslverr_o    (bvr_pslverr_o),
+    .bvr_dpwm_period  (bvr_dpwm_period),
+    .bvr_seq_state    (bvr_seq_state),
+    .bvr_seq_nactive  (bvr_seq_nactive),
+    .bvr_comp_duty    (bvr_comp_duty),
+    .bvr_comp_duty_vld(bvr_comp_duty_vld)
+);
