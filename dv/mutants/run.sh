@@ -92,7 +92,7 @@ done < "$waivers"
 # A test that fails without a mutant would make every mutant look killed.
 declare -A baseline_of
 for id in "${ids[@]}"; do
-  baseline_of[${test_of[$id]}]=base-$(tr ' ' '-' <<< "${test_of[$id]}")
+  baseline_of[${test_of[$id]}]=base-$(tr ' ;' '-_' <<< "${test_of[$id]}" | cksum | cut -d' ' -f1)
 done
 
 mkdir -p "$out"

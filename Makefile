@@ -1,0 +1,88 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests and mutants
+# =============================================================================
+
+SHELL        := /bin/bash
+OUT          ?= build
+JOBS         ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+BUILDS       := 6p 4p2
+WAIVERS      := lint/verilator_waivers.vlt
+
+# Yosys hangs in abc when TERM is unset or dumb, or TMPDIR is long.
+export TMPDIR := /tmp
+ifeq ($(filter-out dumb,$(TERM)),)
+export TERM  := xterm
+endif
+
+.PHONY: ci lint elab test mutants clean
+
+# -----------------------------------------------------------------------------
+# CI, in order, stopping at the first failure
+# -----------------------------------------------------------------------------
+ci:
+	@for target in lint elab test mutants; do \
+	  start=$$SECONDS; \
+	  $(MAKE) --no-print-directory $$target || exit 1; \
+	  echo "make $$target: $$((SECONDS - start)) s"; \
+	done
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	@mkdir -p $(OUT)/lint; status=0; \
+	for build in $(BUILDS); do \
+	  log=$(OUT)/lint/$$build-verilator.log; \
+	  if verilator --lint-only -Wall $(WAIVERS) -f rtl/bvr_$$build.f \
+	       --top-module bvr_vrc_$$build > $$log 2>&1; then \
+	    echo "lint $$build verilator: PASS"; \
+	  else \
+	    echo "lint $$build verilator: FAIL, $$(grep -c '^%' $$log) messages in $$log"; \
+	    grep -m 20 '^%' $$log; status=1; \
+	  fi; \
+	  log=$(OUT)/lint/$$build-slang.log; \
+	  if slang -q -Wextra -Werror -f rtl/bvr_$$build.f \
+	       --top bvr_vrc_$$build > $$log 2>&1; then \
+	    echo "lint $$build slang: PASS"; \
+	  else \
+	    echo "lint $$build slang: FAIL, $$(grep -c ': error:' $$log) messages in $$log"; \
+	    grep -m 20 ': error:' $$log; status=1; \
+	  fi; \
+	done; exit $$status
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(OUT)/elab; status=0; \
+	for build in $(BUILDS); do \
+	  verdict=$(OUT)/elab/$$build.verdict; rm -f $$verdict; \
+	  BVR_BUILD=$$build BVR_TOP=bvr_vrc_$$build BVR_FLIST=rtl/bvr_$$build.f \
+	  BVR_SCRATCH=$(OUT)/elab/$$build.scratch BVR_VERDICT=$$verdict \
+	    yosys -qq -l $(OUT)/elab/$$build.log -c syn/elab.tcl > /dev/null 2>&1 \
+	    || status=1; \
+	  if [ -s $$verdict ]; then cat $$verdict; \
+	  else echo "elab $$build: ERROR before the checks, see $(OUT)/elab/$$build.log"; \
+	    grep -m 10 'ERROR' $(OUT)/elab/$$build.log; status=1; fi; \
+	done; exit $$status
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+# The Python models regenerate the committed test inputs and check the
+# compensator's fixed-point error against SciPy's lfilter.
+test:
+	@python3 dv/models/comp_lfilter.py
+	@python3 dv/models/pwrest_model.py
+	@if git rev-parse --is-inside-work-tree > /dev/null 2>&1 && \
+	    ! git diff --quiet -- dv/tests/cases; then \
+	  echo "test: the models no longer match the committed test inputs"; \
+	  git diff --stat -- dv/tests/cases; exit 1; fi
+	@python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+mutants:
+	@OUT=$(OUT) JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh
+
+clean:
+	rm -rf $(OUT)
