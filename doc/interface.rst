@@ -290,15 +290,18 @@ reduced too, so it cannot kick the derivative term.
 A stale error conversion while the rail is running (soft start or regulation)
 raises the rail fault ERR_STALE.
 
-A converter that freezes but keeps answering is caught by the sequencer. While
-a rail is in REGULATE with its set point at the target, it records the duty
-command when a nonzero error code first appears. When the same code is still
-being answered after the duty command has stayed more than ``FROZEN`` ticks
-away from that reference for six consecutive samples, the rail fault ERR_FROZEN
-is raised, because a working converter would have seen the output move. The
-six-sample hold keeps a one-sample derivative kick from counting. The reference restarts whenever the
-code changes, the code is zero, or the set point is moving, since a set-point
-ramp leaves a steady tracking error while the duty follows it. ``FROZEN`` = 0
+A converter that freezes but keeps answering is caught by the sequencer. It
+averages the duty command over the error samples (``avg += duty - avg / 16``).
+While a rail is in REGULATE with its set point at the target, it records the
+averaged duty when a nonzero error code first appears. When the same code is
+still being answered after the averaged duty has stayed more than ``FROZEN``
+ticks away from that reference for six consecutive samples, the rail fault
+ERR_FROZEN is raised, because a working converter would have seen the output
+move. The average and the six-sample hold keep the derivative term's swings
+within one code from counting. The reference restarts whenever the
+code changes, the code is zero, the active phase count changes or the set point
+is moving, since a set-point ramp leaves a steady tracking error while the duty
+follows it. ``FROZEN`` = 0
 disables the check.
 
 5.4 Outputs and counters
@@ -425,9 +428,16 @@ all-off unless OV is its only cause, in which case it is crowbarred.
 
 Each rail has the states OFF, SOFT_START, REGULATE and FAULT. A rail is enabled
 when its pin and its ``CTRL.RAIL_EN`` bit are both high. Enabling an idle rail
-starts soft start, in which the set-point code rises from 0 by 1 mV every
-``SLEW`` periods to ``TARGET`` with all of the rail's phases switching
-(``SLEW`` = 0 acts as 1). Soft start runs at reduced error gain (section 5.2),
+starts soft start, in which the set-point code rises by 1 mV every ``SLEW``
+periods to ``TARGET`` with all of the rail's phases switching (``SLEW`` = 0 acts
+as 1). The code starts at the output voltage, read from the last error sample
+taken while the rail was off (the DAC code is then 0, so the error code is the
+output in 2 mV steps, and a negative reading starts at 0). A charged output is
+therefore not pulled down, and the compensator starts near zero error. After a
+fault has been cleared the rail stays in OFF for 16 periods before it may
+restart, because an OV crowbar leaves the output filter ringing with large
+inductor currents, and with every gate off the body diodes end that within a
+few periods. Soft start runs at reduced error gain (section 5.2),
 and the step to full gain kicks the derivative term by the error at that
 moment. The rail therefore enters REGULATE once the code has reached the target
 and the latest error code is within one code of zero, or after 255 periods at
@@ -683,7 +693,7 @@ Address     Name              Access  Reset        Fields
 0x08C       PE_VAR_INIT       RW      0x01000000   [31:0] variance reset value
 0x090       PE_LIMITS         RW      0x00140008   [15:0] REJ_LIMIT, [25:16] LOAD_DELTA (100 mA)
 0x094       LEARN_SEL         RW      0            [4:0] {band, phase} select for LEARN
-0x098       LEARN             RO      0            [7:0] LH, [15:8] HL, [16] LH valid, [17] HL valid
+0x098       LEARN             RO      0x0000CDCD   [7:0] LH, [15:8] HL, [16] LH valid, [17] HL valid
 0x09C       OPT_STATUS        RO      0            [1:0] converged per rail, [12:8] group,
                                                    [23:16] step
 0x0A0       OPT_DECISIONS     RO      0            [15:0] decisions taken

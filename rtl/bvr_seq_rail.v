@@ -76,20 +76,25 @@ module bvr_seq_rail #(
   // A converter that keeps answering with one nonzero code while the loop moves
   // the duty far is taken as frozen. The reference restarts whenever the code
   // changes or the set point moves, because a ramp leaves a steady tracking
-  // error while the duty follows it. The distance must hold for a whole period
-  // of samples, so a one-sample derivative kick does not count.
+  // error while the duty follows it. The duty is averaged over about 16
+  // samples and the distance must hold for a whole period of samples, because
+  // the derivative term swings the duty by hundreds of ticks within one code.
   reg  [BVR_DUTY_W-1:0] frz_ref_q;
   reg  [ BVR_ERR_W-1:0] frz_code_q;
   reg                   frz_armed_q;
   reg                   frz_hit_q;
   reg  [           2:0] frz_count_q;
+  reg  [BVR_NACT_W-1:0] frz_nact_q;
+  reg  [BVR_DUTY_W+3:0] duty_avg_q;
+
+  wire [BVR_DUTY_W-1:0] duty_avg = duty_avg_q[BVR_DUTY_W+3:4];
 
   wire                  regulating = (state_q == BVR_RAIL_REGULATE);
   wire                  frz_restart = !regulating || (vset_q != target_i) ||
                                       (verr_i == {BVR_ERR_W{1'b0}}) || !frz_armed_q ||
-                                      (verr_i != frz_code_q);
-  wire [BVR_DUTY_W:0]   frz_delta = (duty_i >= frz_ref_q) ? {1'b0, duty_i} - {1'b0, frz_ref_q} :
-                                                             {1'b0, frz_ref_q} - {1'b0, duty_i};
+                                      (verr_i != frz_code_q) || (nact_q != frz_nact_q);
+  wire [BVR_DUTY_W:0]   frz_delta = (duty_avg >= frz_ref_q) ?
+      {1'b0, duty_avg} - {1'b0, frz_ref_q} : {1'b0, frz_ref_q} - {1'b0, duty_avg};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,14 +103,18 @@ module bvr_seq_rail #(
       frz_armed_q <= 1'b0;
       frz_hit_q   <= 1'b0;
       frz_count_q <= 3'd0;
+      frz_nact_q  <= {BVR_NACT_W{1'b0}};
+      duty_avg_q  <= {(BVR_DUTY_W + 4) {1'b0}};
     end else begin
       frz_hit_q <= 1'b0;
       if (err_vld_i) begin
+        duty_avg_q <= duty_avg_q + {4'd0, duty_i} - {4'd0, duty_avg};
         if (frz_restart) begin
-          frz_ref_q   <= duty_i;
+          frz_ref_q   <= duty_avg;
           frz_code_q  <= verr_i;
           frz_armed_q <= regulating;
           frz_count_q <= 3'd0;
+          frz_nact_q  <= nact_q;
         end else if (frozen_i != 16'd0 && {1'b0, frz_delta} > frozen_i) begin
           if (frz_count_q == FRZ_HOLD) frz_hit_q <= 1'b1;
           else frz_count_q <= frz_count_q + 3'd1;
@@ -166,6 +175,30 @@ module bvr_seq_rail #(
   end
 
   // ---------------------------------------------------------------------------
+  // Restart hold
+  // ---------------------------------------------------------------------------
+  // After a fault the rail stays off for 16 periods before it may restart. An
+  // OV crowbar leaves the output filter ringing with large inductor currents,
+  // and with every gate off the body diodes end that within a few periods.
+  localparam [4:0] HOLD_PERIODS = 5'd16;
+
+  reg       hold_q;
+  reg [4:0] hold_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q     <= 1'b0;
+      hold_cnt_q <= 5'd0;
+    end else if (state_q == BVR_RAIL_FAULT) begin
+      hold_q     <= 1'b1;
+      hold_cnt_q <= 5'd0;
+    end else if (hold_q && period_i) begin
+      if (hold_cnt_q == HOLD_PERIODS - 5'd1) hold_q <= 1'b0;
+      hold_cnt_q <= hold_cnt_q + 5'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Rail state
   // ---------------------------------------------------------------------------
   always @(*) begin
@@ -175,7 +208,7 @@ module bvr_seq_rail #(
     end else begin
       case (state_q)
         BVR_RAIL_OFF: begin
-          if (enable_i) state_d = BVR_RAIL_SOFT_START;
+          if (enable_i && !hold_q) state_d = BVR_RAIL_SOFT_START;
         end
         BVR_RAIL_SOFT_START: begin
           if (!enable_i) state_d = BVR_RAIL_OFF;
@@ -201,11 +234,29 @@ module bvr_seq_rail #(
   // ---------------------------------------------------------------------------
   // Set-point slew
   // ---------------------------------------------------------------------------
+  // Soft start begins at the output voltage. While the rail is off the DAC
+  // code is 0, so the error code reads the output in 2 mV steps. Starting at
+  // 0 mV into a charged output would kick the compensator at full error.
   wire [8:0] slew_next = {1'b0, slew_cnt_q} + 9'd1;
+  reg  [BVR_ERR_W-1:0]  err_last_q;
+  wire [BVR_VSET_W-1:0] prebias = err_last_q[BVR_ERR_W-1] ? {BVR_VSET_W{1'b0}} :
+                                  {{(BVR_VSET_W - BVR_ERR_W) {1'b0}}, err_last_q[BVR_ERR_W-2:0], 1'b0};
+  wire                  start_now = (state_q == BVR_RAIL_OFF) && (state_d == BVR_RAIL_SOFT_START);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_last_q <= {BVR_ERR_W{1'b0}};
+    end else if (err_vld_i) begin
+      err_last_q <= verr_i;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vset_q     <= {BVR_VSET_W{1'b0}};
+      slew_cnt_q <= 8'd0;
+    end else if (start_now) begin
+      vset_q     <= (prebias > target_i) ? target_i : prebias;
       slew_cnt_q <= 8'd0;
     end else if (!running || (state_d != state_q && state_d != BVR_RAIL_REGULATE)) begin
       vset_q     <= {BVR_VSET_W{1'b0}};

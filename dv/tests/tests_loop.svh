@@ -420,7 +420,12 @@ task automatic test_dr06_share();
     $display("dr06: phase %0d trim %0d ticks, il %.3f A", p, trim[p], u_plant.il_avg[p]);
   end
   reading = 1.25 * u_plant.il_avg[HIGH];
-  tb_check(trim[HIGH] < 0, $sformatf("trim of the high phase is %0d", trim[HIGH]));
+  // The loop equalizes sensed currents, so the phase that reads high carries
+  // less real current. The sign of its steady trim is not specified, because
+  // the phase current integrates the trim and settles at a tiny residue.
+  tb_check(u_plant.il_avg[HIGH] < 0.9 * others,
+           $sformatf("high reader carries %.3f A against %.3f A on the others",
+                     u_plant.il_avg[HIGH], others));
   tb_check(trim_sum > -8 && trim_sum < 8, $sformatf("trims sum to %0d", trim_sum));
   tb_check(reading > 0.9 * others && reading < 1.1 * others,
            $sformatf("sensed current %.3f A against %.3f A on the others", reading, others));

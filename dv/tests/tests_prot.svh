@@ -281,7 +281,7 @@ task automatic prot_restart(int rail, int cause, string what);
   apb_read(BVR_REG_IRQ_STATUS, data);
   tb_check(data[rail] == 1'b0, $sformatf("%s: IRQ_STATUS.FAULT%0d not cleared", what, rail));
 
-  prot_wait_state(rail, BVR_RAIL_SOFT_START, 4, what);
+  prot_wait_state(rail, BVR_RAIL_SOFT_START, 20, what);
   prot_wait_state(rail, BVR_RAIL_REGULATE, PROT_MV + 200, what);
   if ($test$plusargs("COEF_TB")) program_comp_default(rail, 1'b0);
 endtask
@@ -434,7 +434,7 @@ task automatic test_fault_ov_states();
   apb_read(BVR_REG_PWM_CFG, pwm_cfg);
   base_adv = int'(pwm_cfg[15:8]);
 
-  for (int iter = 0; iter < 10; iter++) begin
+  for (int iter = 0; iter < 24; iter++) begin
     int     target;
     int     pick_adv;
     int     pick_lat;
@@ -823,7 +823,7 @@ task automatic test_reset_mid_reg();
   repeat (6) @(negedge clk);
   rst_n = 1'b1;
   apb_read(BVR_REG_CTRL, data);
-  tb_check(data == 32'h3, $sformatf("CTRL reads 0x%08h after reset", data));
+  tb_check(data == ((RAILS == 2) ? 32'h3 : 32'h1), $sformatf("CTRL reads 0x%08h after reset", data));
   prot_expect_reg(BVR_REG_FAULT0, 32'd0, "FAULT0 after reset");
   prot_expect_reg(BVR_REG_STATUS, 32'd0, "STATUS after reset");
   tb_check(rail_state(0) == BVR_RAIL_OFF, "rail not OFF after reset");
@@ -930,19 +930,21 @@ task automatic test_reg_reset();
 
   prot_expect_reg(BVR_REG_ID, BVR_ID_VALUE, "ID");
   prot_expect_reg(BVR_REG_BUILD, prot_build_value(), "BUILD");
-  prot_expect_reg(BVR_REG_CTRL, 32'h0000_0003, "CTRL");
+  // One RAIL_EN bit per rail, and rail-1 registers exist only with two rails
+  prot_expect_reg(BVR_REG_CTRL, (RAILS == 2) ? 32'h0000_0003 : 32'h0000_0001, "CTRL");
   prot_expect_reg(BVR_REG_STATUS, 32'h0, "STATUS");
   prot_expect_reg(BVR_REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
   prot_expect_reg(BVR_REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
   prot_expect_reg(BVR_REG_FAULT0, 32'h0, "FAULT0");
-  prot_expect_reg(BVR_REG_FAULT1, 32'h0, "FAULT1");
+  if (RAILS == 2) prot_expect_reg(BVR_REG_FAULT1, 32'h0, "FAULT1");
+  else prot_expect_slverr(1'b0, BVR_REG_FAULT1, "FAULT1 read in the six-phase build");
   prot_expect_reg(BVR_REG_COMMIT, 32'h0, "COMMIT");
   prot_expect_reg(BVR_REG_CNT_CLEAR, 32'h0, "CNT_CLEAR");
   prot_expect_reg(BVR_REG_PWM_CFG, 32'h0018_3020, "PWM_CFG");
   prot_expect_reg(BVR_REG_COMP_CLAMP, 32'h2000_0040, "COMP_CLAMP");
   prot_expect_reg(BVR_REG_PROT_OC, 32'h0008_0190, "PROT_OC");
   prot_expect_reg(BVR_REG_PROT_VOLT, 32'h0008_CE32, "PROT_VOLT");
-  prot_expect_reg(BVR_REG_SHARE, 32'h0100_0006, "SHARE");
+  prot_expect_reg(BVR_REG_SHARE, 32'h0100_0016, "SHARE");
   prot_expect_reg(BVR_REG_DT_CFG, 32'h0000_0008, "DT_CFG");
   prot_expect_reg(BVR_REG_FE_ERR_RANGE, 32'h0000_7F80, "FE_ERR_RANGE");
   prot_expect_reg(BVR_REG_FE_ERR_CFG, 32'h0340_0000, "FE_ERR_CFG");
@@ -953,6 +955,21 @@ task automatic test_reg_reset();
   prot_expect_reg(BVR_REG_FE_VIN_CFG, 32'h0040_0001, "FE_VIN_CFG");
   prot_expect_reg(BVR_REG_FE_IIN_RANGE, 32'h0FFF_0000, "FE_IIN_RANGE");
   prot_expect_reg(BVR_REG_FE_IIN_CFG, 32'h0040_4001, "FE_IIN_CFG");
+  prot_expect_reg(BVR_REG_OPT_CTRL, 32'h4010_0400, "OPT_CTRL");
+  prot_expect_reg(BVR_REG_OPT_SETTLE, 32'h0000_0100, "OPT_SETTLE");
+  prot_expect_reg(BVR_REG_PE_CFG, 32'h3004_0807, "PE_CFG");
+  prot_expect_reg(BVR_REG_PE_VAR_INIT, 32'h0100_0000, "PE_VAR_INIT");
+  prot_expect_reg(BVR_REG_PE_LIMITS, 32'h0014_0008, "PE_LIMITS");
+  prot_expect_reg(BVR_REG_LEARN_SEL, 32'h0, "LEARN_SEL");
+  prot_expect_reg(BVR_REG_LEARN, 32'h0000_CDCD, "LEARN");
+  prot_expect_reg(BVR_REG_OPT_STATUS, 32'h0, "OPT_STATUS");
+  prot_expect_reg(BVR_REG_OPT_DECISIONS, 32'h0, "OPT_DECISIONS");
+  prot_expect_reg(BVR_REG_PE_DP, 32'h0, "PE_DP");
+  prot_expect_reg(BVR_REG_PE_Z, 32'h0, "PE_Z");
+  prot_expect_reg(BVR_REG_PE_VAR_LO, 32'h0100_0000, "PE_VAR_LO");
+  prot_expect_reg(BVR_REG_PE_VAR_HI, 32'h0, "PE_VAR_HI");
+  prot_expect_reg(BVR_REG_PE_STATUS, 32'h0, "PE_STATUS");
+  prot_expect_reg(BVR_REG_PHASE_STATE, 32'h0, "PHASE_STATE");
 
   for (int r = 0; r < RAILS; r++) begin
     prot_expect_reg(rail_reg(r, BVR_RREG_VSET), 32'h0001_0320, $sformatf("VSET %0d", r));
@@ -983,7 +1000,9 @@ task automatic test_reg_reset();
     prot_expect_reg(BVR_REG_SHOOT_CNT + 12'(4 * p), 32'h0, $sformatf("SHOOT_CNT %0d", p));
   end
   for (int c = 0; c < 10; c++)
-    prot_expect_reg(BVR_REG_REJ_CNT + 12'(4 * c), 32'h0, $sformatf("REJ_CNT %0d", c));
+    if (c == 1 && RAILS == 1)
+      prot_expect_slverr(1'b0, BVR_REG_REJ_CNT + 12'd4, "REJ_CNT 1 read in the six-phase build");
+    else prot_expect_reg(BVR_REG_REJ_CNT + 12'(4 * c), 32'h0, $sformatf("REJ_CNT %0d", c));
   prot_expect_reg(BVR_REG_OC_CNT, 32'h0, "OC_CNT");
 endtask
 

@@ -172,6 +172,10 @@ endtask
 // ---------------------------------------------------------------------------
 // Fault latch, crowbar, clear and restart
 // ---------------------------------------------------------------------------
+task automatic wait_restart(int r);
+  for (int i = 0; i < 18 * PERIOD && state_of(r) != SOFT_START; i++) step();
+endtask
+
 task automatic test_seq_fault();
   for (int r = 0; r < RAILS; r++) begin
     target[r] = 10'd4;
@@ -193,7 +197,7 @@ task automatic test_seq_fault();
 
     // Overvoltage alone crowbars
     regs_rail_en[r] = 1'b1;
-    step(2);
+    wait_restart(r);
     expect_eq("state after enable", state_of(r), SOFT_START);
     past_boundary();
     pulse_cause(r, FLT_OV);
@@ -226,7 +230,11 @@ task automatic test_seq_fault();
     expect_eq("state after partial clear", state_of(r), FAULT);
     clear_faults(r, 8'h08);
     expect_eq("state after full clear", state_of(r), OFF);
-    step();
+
+    // The restart waits 16 period boundaries
+    for (int i = 0; i < 15 * PERIOD; i++) step();
+    expect_eq("held off after the clear", state_of(r), OFF);
+    wait_restart(r);
     expect_eq("restart", state_of(r), SOFT_START);
 
     // Remaining causes while running
@@ -237,7 +245,7 @@ task automatic test_seq_fault();
       expect_eq($sformatf("fault for cause %0d", c), int'(fault_of(r)), 1 << c);
       expect_eq($sformatf("all-off for cause %0d", c), int'(seq_all_off[r]), 1);
       clear_faults(r, 8'(1 << c));
-      step();
+      wait_restart(r);
     end
 
     regs_rail_en[r] = 1'b0;
@@ -367,7 +375,7 @@ task automatic test_dtopt_ceiling();
     expect_eq("raised LH floor", int'(opt_floor_lh[p*8+:8]), 100 + int'(backoff));
 
     // A floor write of 230 saturates, and an event in the same boundary faults
-    repeat (8) past_boundary();
+    repeat (24) past_boundary();
     to_boundary();
     floor_wr[p] = 1'b1;
     floor_lh[p] = 8'd230;
@@ -420,22 +428,28 @@ task automatic test_seq_frozen();
     end
     expect_eq("zero code", int'(fault_of(r)), 0);
 
-    // One code while the duty moves 256 ticks is allowed. One more tick held
-    // for six samples trips, and a one-sample excursion does not.
+    // The averaged duty settles at 1000 under a zero code
+    for (int i = 0; i < 80; i++) err_sample(r, 0, 1000);
+
+    // One code while the duty sits 250 ticks away is allowed, and so is a
+    // one-sample kick of 4000 ticks
     err_sample(r, -3, 1000);
-    for (int i = 1; i <= 16; i++) err_sample(r, -3, 1000 + 16 * i);
-    expect_eq("duty moved 256 ticks", int'(fault_of(r)), 0);
-    err_sample(r, -3, 1257);
-    err_sample(r, -3, 1200);
-    for (int i = 0; i < 5; i++) err_sample(r, -3, 1257);
-    expect_eq("duty moved 257 ticks for five samples", int'(fault_of(r)), 0);
-    err_sample(r, -3, 1257);
+    err_sample(r, -3, 5000);
+    for (int i = 0; i < 100; i++) err_sample(r, -3, 1250);
+    expect_eq("duty held 250 ticks away", int'(fault_of(r)), 0);
+
+    // 300 ticks away trips once the average has passed 256 for six samples
+    for (int i = 0; i < 80; i++) err_sample(r, 0, 1000);
+    err_sample(r, -3, 1000);
+    for (int i = 0; i < 25; i++) err_sample(r, -3, 1300);
+    expect_eq("average still inside the limit", int'(fault_of(r)), 0);
+    for (int i = 0; i < 20; i++) err_sample(r, -3, 1300);
     step(2);
-    expect_eq("duty moved 257 ticks", int'(fault_of(r)), 1 << FLT_ERR_FROZEN);
+    expect_eq("duty held 300 ticks away", int'(fault_of(r)), 1 << FLT_ERR_FROZEN);
     expect_eq("all-off on a frozen code", int'(seq_all_off[r]), 1);
     clear_faults(r, 8'(1 << FLT_ERR_FROZEN));
     err_sample(r, 0, 1000);
-    for (int i = 0; i < 20 * PERIOD; i++) step();
+    for (int i = 0; i < 40 * PERIOD; i++) step();
 
     // A set-point ramp restarts the reference on every sample
     expect_eq("state after restart", state_of(r), REGULATE);
