@@ -93,3 +93,23 @@ bind bvr_top bvr_comp_ref #(
     .bvr_comp_duty    (bvr_comp_duty),
     .bvr_comp_duty_vld(bvr_comp_duty_vld)
 );
+
+// -----------------------------------------------------------------------------
+// Unit checkers without a bind of their own
+// -----------------------------------------------------------------------------
+bind bvr_dpwm bvr_dpwm_chk u_dpwm_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .period (bvr_dpwm_period_o),
+    .cnt    (bvr_dpwm_cnt_o),
+    .gate_hs(bvr_dpwm_gate_hs_o),
+    .gate_ls(bvr_dpwm_gate_ls_o),
+    .fine_hs(bvr_dpwm_fine_hs_o),
+    .fine_ls(bvr_dpwm_fine_ls_o),
+    .start  (bvr_dpwm_start_o),
+    .state  (bvr_dpwm_state_o)
+);
+
+bind bvr_comp bvr_comp_chk #(.RAILS(RAILS)) u_comp_chk (.*);
+
+bind bvr_pwrest bvr_pwrest_chk #(.RAILS(RAILS)) u_pwrest_chk (.*);

@@ -49,10 +49,18 @@ module bvr_protect_chk #(
       }
   ));
 
+  // Period history kept in flops cleared by reset, so the cycles right after
+  // reset do not compare against strobes seen while in reset
+  logic [IRAIL_DELAY-1:0] period_hist;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) period_hist <= '0;
+    else period_hist <= {period_hist[IRAIL_DELAY-2:0], bvr_dpwm_period_i};
+  end
+
   a_irail_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) bvr_prot_irail_vld_o == $past(
-      bvr_dpwm_period_i, IRAIL_DELAY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvr_prot_irail_vld_o == period_hist[IRAIL_DELAY-1]);
 
   a_oc_evt :
   assert property (@(posedge clk) disable iff (!rst_n) bvr_prot_oc_evt_o == |bvr_prot_oc_cut_o);

@@ -20,6 +20,13 @@
 `include "bvr_apb_chk.sv"
 `include "bvr_edge_model.sv"
 `include "bvr_comp_ref.sv"
+`include "bvr_dpwm_chk.sv"
+`include "bvr_comp_chk.sv"
+`include "bvr_pwrest_chk.sv"
+`include "bvr_frontend_chk.sv"
+`include "bvr_protect_chk.sv"
+`include "bvr_seq_chk.sv"
+`include "bvr_dtopt_chk.sv"
 `include "bvr_binds.sv"
 `endif
 
@@ -504,8 +511,11 @@ module tb_top;
     end \
   end
 
+  // Reset gets a real falling edge at time 1, because from a random initial
+  // state rst_n may already read 0 and the asynchronous reset would not fire.
   initial begin
-    rst_n           = 1'b0;
+    rst_n           = 1'b1;
+    #1 rst_n        = 1'b0;
     cycle_count     = 0;
     inj_stage_fault = '0;
     inj_shoot       = '0;

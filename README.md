@@ -6,9 +6,10 @@ Brookside-VRC is a digital multiphase buck controller for external smart power
 stages on a 5 V intermediate bus. Every phase switches at 1 MHz from one
 320 MHz clock, and each gate edge carries a 5-bit fine code for the gate
 driver's calibrated delay line, so duty and dead time move in steps of
-97.66 ps. A hardware perturb-and-observe loop tunes the 12 dead times against
-the measured input power, and it acts only on samples and windows that have
-passed their checks.
+97.66 ps. A hardware perturb-and-observe loop is built to tune the 12 dead
+times against the measured input power, acting only on samples and windows
+that have passed their checks. It has been tested at unit level so far (see
+the known issues).
 
 Two builds ship from one RTL source. `bvr_vrc_6p` regulates one rail with six
 phases. `bvr_vrc_4p2` regulates a four-phase and a two-phase rail and
@@ -47,15 +48,17 @@ The block diagram below shows the units and the main paths between them.
 
 ## 2 Features
 
-- Six-phase single-rail and 4+2 two-rail builds from one source
+- Six-phase single-rail and 4+2 two-rail builds from one source (the 4+2 build is not yet tested in closed loop)
 - 320-count period counter with 360/N interleaving kept through phase shed and add
 - 97.66 ps duty and dead-time resolution through 5-bit fine codes
 - 12 dead times from 0 to 20 ns, each with a floor register and a hard floor
 - Three-pole, two-zero compensator with 16-bit shadowed coefficients and anti-windup clamp
 - Range, median-of-three, stale and stuck checks on every ADC channel
 - Per-phase current sharing, cycle-by-cycle overcurrent, OV, UV and stage-fault response
-- Input power estimator with A-B-B-A windows and a running variance
-- Perturb-and-observe dead-time optimizer with load-band memory and shoot-through back-off
+- Input power estimator with A-B-B-A windows and a running variance, tested at unit level only
+- Perturb-and-observe dead-time optimizer with load-band memory, tested at unit level only
+- Shoot-through back-off with floor raise, and a rail fault when the floor is already at 20 ns
+- Pre-bias soft start at reduced loop gain, and detection of a frozen error converter
 - Soft start, phase shedding and an APB4 register block with an interrupt
 
 ## 3 Tools
@@ -111,7 +114,8 @@ other module is found by its file name on the include path.
 ### 4.3 Mutants
 
 Each row of `dv/mutants/mutants.tsv` is a one-line RTL fault with its old and
-new text and the test that must catch it. Rows are drawn by
+new text and the tests that must catch it (several tests of one build may be
+named, separated by semicolons, and any failing one kills the mutant). Rows are drawn by
 `dv/mutants/draw.sh COUNT "<build> <test> <seed>" UNIT...`, which is run by hand
 outside CI once a unit's tests pass. It draws half of the lines from control
 logic and half from datapath with a seeded `shuf`, and picks each fault from
@@ -124,4 +128,45 @@ fails the target.
 
 ## 5 Measured Results
 
+The figures below were measured on the six-phase build by `make test` against
+the plant model (six 150 nH phases, 1.5 mF with 0.1 mOhm ESR, 5 V input, reset
+coefficient bank). Each names the test that measured it.
+
+| Quantity | Target | Measured | Test |
+|---|---|---|---|
+| Error sample to updated duty command | at most 24 cycles | 7 cycles worst over 6,534 samples | `6p latency` |
+| 30 A load step at 0.8 V, all six phases, 20 to 50 A | within 30 mV | 18.1 mV droop | `6p load_step` |
+| 30 A load step at 0.8 V, all six phases, 50 to 20 A | within 30 mV | 17.8 mV overshoot | `6p load_step` |
+| Same step with three phases (documented check) | none | 20.1 mV droop, 51.6 mV overshoot | `6p shed_step` |
+| Steady regulation at 0.6, 0.8 and 1.0 V, 0 to 90 A | +-10 mV | within +-3 mV | `6p regulate_600`, `_800`, `_1000` |
+| Peak phase current, output shorted in soft start | near the 40 A limit | 42.3 A | `6p short_soft_start` |
+| Output at shutdown, error ADC frozen at -3 at 0.6 V | shut down | 0.727 V peak | `6p fault_err_frozen` |
+| Compensator fixed point against SciPy lfilter | bound 9.4 ticks | 2.3 ticks worst | `dv/models/comp_lfilter.py` (run by `make test`) |
+
+The load step with perturbation running, the input-power convergence targets
+and the disturbance targets are not measured yet, because the optimizer has
+not been run at the top level.
+
 ## 6 Known Issues
+
+- The dead-time optimizer and the input power estimator are built and pass
+  their unit tests against independent models, but they have not been run in
+  closed loop at the top level. The convergence targets (0.2% within 1.5 s at
+  20 A and 60 A), the disturbance targets and the load step with perturbation
+  running are not yet measured, and `OPT_EN` resets to 0.
+- The 4+2 build lints, elaborates and passes its reset and register tests, but
+  it has no closed-loop tests yet. Its error scale with one phase on rail A or
+  B (21 and 11) and its compensator bank are not yet checked in simulation.
+- Synthesis and timing at 320 MHz on ASAP7 (`make synth`) and layout are not
+  yet set up, so no cell count, flop count or slack is reported.
+- The register block lacks a test that programs the block through the C
+  header, and not every race between software and hardware on one register has
+  a directed test yet.
+- Coverage and formal targets are not yet set up.
+- The reset compensator bank has a weak integral term (its zeros sit close to
+  z = 1), so a small error can persist for hundreds of samples at light load.
+  The frozen-converter check therefore compares averaged duty movement rather
+  than sample counts.
+- `rtl/bvr_regs.v` holds about 940 lines and should be split.
+- CI (`make ci`) takes longer than the ten minutes it aims at, mostly in
+  Verilator builds.
