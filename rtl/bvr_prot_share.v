@@ -174,28 +174,19 @@ module bvr_prot_share #(
                         (count_s2_q[1] ? (samp_ext <<< 1) : {NI_W{1'b0}}) +
                         (count_s2_q[0] ? samp_ext : {NI_W{1'b0}});
 
-      // Stage 3 to 5
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ni_s3_q   <= {NI_W{1'b0}};
-          on_s3_q   <= 1'b0;
-          diff_s4_q <= {DIFF_W{1'b0}};
-          on_s4_q   <= 1'b0;
-          acc_s5_q  <= {INTEG_W{1'b0}};
-          on_s5_q   <= 1'b0;
-        end else begin
-          if (stage_vld_q[2]) begin
-            ni_s3_q <= ni_next;
-            on_s3_q <= on_s2_q[k];
-          end
-          if (stage_vld_q[3]) begin
-            diff_s4_q <= ni_s3_q - $signed(sum_s3_q);
-            on_s4_q   <= on_s3_q;
-          end
-          if (stage_vld_q[4]) begin
-            acc_s5_q <= integ_q + {{(INTEG_W - DIFF_W) {diff_s4_q[DIFF_W-1]}}, diff_s4_q};
-            on_s5_q  <= on_s4_q;
-          end
+      // Stage 3 to 5, payload of the stage valids and left unreset
+      always @(posedge clk) begin
+        if (stage_vld_q[2]) begin
+          ni_s3_q <= ni_next;
+          on_s3_q <= on_s2_q[k];
+        end
+        if (stage_vld_q[3]) begin
+          diff_s4_q <= ni_s3_q - $signed(sum_s3_q);
+          on_s4_q   <= on_s3_q;
+        end
+        if (stage_vld_q[4]) begin
+          acc_s5_q <= integ_q + {{(INTEG_W - DIFF_W) {diff_s4_q[DIFF_W-1]}}, diff_s4_q};
+          on_s5_q  <= on_s4_q;
         end
       end
 

@@ -388,49 +388,44 @@ module bvr_pwrest #(
     end
   end
 
+  // Window-close payload, qualified by the stage valids and left unreset
+  always @(posedge clk) begin
+    // Stage 1: capture at the boundary
+    if (close) begin
+      c1_group_q <= (seq_q == SEQ_ACC);
+      c1_last_q  <= (seq_q == SEQ_ACC) && (win_q == WIN_A2);
+      c1_flag_q  <= close_flag;
+      c1_cmp_q   <= prev_ok_q;
+      c1_end_q   <= load_acc_q;
+      c1_prev_q  <= load_prev_q;
+    end
+
+    // Stage 2: load differences
+    if (c1_vld_q) begin
+      c2_group_q <= c1_group_q;
+      c2_last_q  <= c1_last_q;
+      c2_flag_q  <= c1_flag_q;
+      c2_cmp_q   <= c1_cmp_q;
+      for (rail = 0; rail < RAILS; rail = rail + 1) begin
+        c2_diff_q[rail*LOAD_W+:LOAD_W] <= c1_end_q[rail*LOAD_W+:LOAD_W] -
+                                          c1_prev_q[rail*LOAD_W+:LOAD_W];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c1_vld_q     <= 1'b0;
-      c1_group_q   <= 1'b0;
-      c1_last_q    <= 1'b0;
-      c1_flag_q    <= 1'b0;
-      c1_cmp_q     <= 1'b0;
-      c1_end_q     <= {RAILS * LOAD_W{1'b0}};
-      c1_prev_q    <= {RAILS * LOAD_W{1'b0}};
       c2_vld_q     <= 1'b0;
-      c2_group_q   <= 1'b0;
-      c2_last_q    <= 1'b0;
-      c2_flag_q    <= 1'b0;
-      c2_cmp_q     <= 1'b0;
-      c2_diff_q    <= {RAILS * LOAD_W{1'b0}};
       done_q       <= 1'b0;
       done_flag_q  <= 1'b0;
       group_flag_q <= 1'b0;
       stat_start_q <= 1'b0;
       stat_flag_q  <= 1'b0;
     end else begin
-      // Stage 1: capture at the boundary
+      // Stage valids
       c1_vld_q <= close & ~abort;
-      if (close) begin
-        c1_group_q <= (seq_q == SEQ_ACC);
-        c1_last_q  <= (seq_q == SEQ_ACC) && (win_q == WIN_A2);
-        c1_flag_q  <= close_flag;
-        c1_cmp_q   <= prev_ok_q;
-        c1_end_q   <= load_acc_q;
-        c1_prev_q  <= load_prev_q;
-      end
-
-      // Stage 2: load differences
       c2_vld_q <= c1_vld_q & ~abort;
-      if (c1_vld_q) begin
-        c2_group_q <= c1_group_q;
-        c2_last_q  <= c1_last_q;
-        c2_flag_q  <= c1_flag_q;
-        c2_cmp_q   <= c1_cmp_q;
-        for (rail = 0; rail < RAILS; rail = rail + 1) begin
-          c2_diff_q[rail*LOAD_W+:LOAD_W] <= c1_end_q[rail*LOAD_W+:LOAD_W] - c1_prev_q[rail*LOAD_W+:LOAD_W];
-        end
-      end
 
       // Stage 3: report the window, start the statistics after A2
       done_q       <= c2_vld_q & ~abort;

@@ -53,11 +53,9 @@ module bvr_pwrest_mul #(
   assign partial = a_q * prod_q[DIGIT_W-1:0];
   assign upper   = {{DIGIT_W{1'b0}}, prod_q[PROD_W-1:B_W]} + partial;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_q    <= {A_W{1'b0}};
-      prod_q <= {PROD_W{1'b0}};
-    end else if (start_i) begin
+  // Operand and product registers are datapath and left unreset
+  always @(posedge clk) begin
+    if (start_i) begin
       a_q    <= a_i;
       prod_q <= {{A_W{1'b0}}, b_i};
     end else if (steps_left_q != {STEP_W{1'b0}}) begin

@@ -361,6 +361,28 @@ def case_dual():
     return sched
 
 
+def case_restart():
+    """Long unclamped runs after each stop, so a history residue reaches the duty."""
+    sched = Schedule(rails=1, seed=14)
+    rng = sched.rng
+    # The reset bank's poles (1 and 0.5) with a small proportional gain, so the
+    # output wanders mid-range instead of sitting on a clamp
+    integrator = sched.add_bank((101, 0, 0, 3, -1, 0, 1))
+    sched.arms.append((2, 0, integrator))
+    sched.clamps = [(0, 0, 16383)]
+    times = periodic(40, 6 * 2200, (53,))
+    for n, cycle in enumerate(times):
+        lap = n % 2200
+        e = 10 if lap < 100 else int(rng.integers(-3, 4))
+        sched.samples.append((cycle, 0, e))
+    sched.runs.append((20, 0, 1))
+    for lap in range(1, 6):
+        stop = times[2200 * lap] - 30
+        sched.runs += [(stop, 0, 0), (stop + 5, 0, 1)]
+    sched.end = times[-1] + 40
+    return sched
+
+
 def case_lfilter():
     """Unclamped run against floating point; returns the schedule."""
     sched = Schedule(rails=1, seed=14)
@@ -420,6 +442,7 @@ def main():
     case_basic().write("comp_basic")
     case_commit().write("comp_commit")
     case_dual().write("comp_dual")
+    case_restart().write("comp_restart")
     case_lfilter().write("comp_lfilter")
 
 

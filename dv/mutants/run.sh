@@ -76,11 +76,11 @@ while IFS=$'\t' read -r id file line class operator old new test; do
 done < "$table"
 
 if [[ ${#ids[@]} -eq 0 ]]; then
-  echo "mutants: no rows drawn in $table"
-  exit 0
+  echo "mutants: no rows drawn in $table, nothing was checked"
+  exit 1
 fi
 
-declare -A reason_of
+declare -A reason_of=()
 while read -r id reason; do
   [[ -z $id || $id == \#* ]] && continue
   reason_of[$id]=${reason:-}
