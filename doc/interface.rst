@@ -361,8 +361,10 @@ rail is not running, an armed commit is copied at once. The ``COMMIT`` bit reads
 copied if they land before the copy, so software should wait for the bit to
 clear before writing the bank again.
 
-The reset bank regulates the six-phase rail at 0.8 V with a crossover near
-175 kHz and a phase margin near 52 degrees.
+The reset bank regulates the six-phase rail at 0.8 V. Its design script
+(``dv/models/comp_design.py``, run by hand and not by any make target) gives a
+crossover near 175 kHz and a phase margin near 52 degrees on an averaged plant
+model.
 
 7. Balance and Protection
 =========================

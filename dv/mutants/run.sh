@@ -9,6 +9,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${MUTANTS_TABLE:-$here/mutants.tsv}
 waivers=${MUTANTS_WAIVERS:-$here/waivers.txt}
+proofs=${MUTANTS_PROOFS:-$here/proofs.txt}
 out=$(realpath -m "${OUT:-build}/mutants")
 jobs=${JOBS:-$(nproc)}
 timeout=${MUTANT_TIMEOUT:-600}
@@ -60,6 +61,36 @@ run_case() {
 }
 
 # -----------------------------------------------------------------------------
+# Equivalence proof of a surviving mutant with eqy
+# -----------------------------------------------------------------------------
+# The mutated file of the case is compared with the original, its module taken
+# from the file name. The proof file then holds PROVED or UNPROVED.
+prove_case() {
+  local name=$1 file=$2 module
+  local dir=$out/$name
+  module=$(basename "$file" .v)
+  {
+    echo "[gold]"
+    echo "read_verilog -sv -I$root/rtl/include $root/$file"
+    echo "prep -top $module"
+    echo
+    echo "[gate]"
+    echo "read_verilog -sv -I$root/rtl/include $dir/$file"
+    echo "prep -top $module"
+    echo
+    echo "[strategy sat]"
+    echo "use sat"
+    echo "depth 1"
+  } > "$dir/equiv.eqy"
+  if (cd "$dir" && timeout "$timeout" eqy -f equiv.eqy > eqy.log 2>&1) &&
+    grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
+    echo PROVED > "$dir/proof"
+  else
+    echo UNPROVED > "$dir/proof"
+  fi
+}
+
+# -----------------------------------------------------------------------------
 # Table
 # -----------------------------------------------------------------------------
 ids=()
@@ -85,6 +116,12 @@ while read -r id reason; do
   [[ -z $id || $id == \#* ]] && continue
   reason_of[$id]=${reason:-}
 done < "$waivers"
+
+declare -A proof_of=()
+while read -r id reason; do
+  [[ -z $id || $id == \#* ]] && continue
+  proof_of[$id]=${reason:-}
+done < "$proofs"
 
 # -----------------------------------------------------------------------------
 # Run the unmutated tests and every row
@@ -113,6 +150,13 @@ for id in "${ids[@]}"; do
 done
 wait
 
+# Survivors listed for a proof get one
+for id in "${ids[@]}"; do
+  if [[ -n ${proof_of[$id]+set} && $(cat "$out/$id/status" 2> /dev/null) == PASS ]]; then
+    prove_case "$id" "${file_of[$id]}"
+  fi
+done
+
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
@@ -128,12 +172,15 @@ for test in "${!baseline_of[@]}"; do
   fi
 done
 
-killed=0 survived=0 waived=0 timeouts=0 unbuilt=0 gone=0
+killed=0 survived=0 waived=0 proved=0 timeouts=0 unbuilt=0 gone=0
 for id in "${ids[@]}"; do
   case $(status_of "$id") in
     FAIL) result="killed"; killed=$((killed + 1)) ;;
     PASS)
-      if [[ -n ${reason_of[$id]+set} ]]; then
+      if [[ -n ${proof_of[$id]+set} && $(cat "$out/$id/proof" 2> /dev/null) == PROVED ]]; then
+        result="survived, proved equivalent by eqy: ${proof_of[$id]}"
+        proved=$((proved + 1))
+      elif [[ -n ${reason_of[$id]+set} ]]; then
         result="survived, waived: ${reason_of[$id]}"
         waived=$((waived + 1))
       else
@@ -156,6 +203,7 @@ fi
 if ((survived + timeouts + unbuilt + gone > 0)); then
   status=1
 fi
-echo "mutants: $killed killed, $survived survived, $waived waived, $timeouts timed out," \
+echo "mutants: $killed killed, $survived survived, $proved proved equivalent, $waived waived," \
+  "$timeouts timed out," \
   "$unbuilt did not build, $gone lines gone"
 exit $status

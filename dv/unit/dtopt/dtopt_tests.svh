@@ -196,11 +196,18 @@ task automatic test_learn();
     cfg.table_lh[r][1] = 150;
     cfg.table_hl[r][1] = 140;
   end
+
+  // Distinct floors per phase, so a common-mode move clamps every edge to a
+  // different value and the readback must pick the right phase
+  for (int p = 0; p < PHASES; p++) write_floor(p, 191 + 2 * p, 191 + 2 * p);
+  wait_periods(2);
   enable_optimizer();
   wait_starts(4);
   wait_verdicts(1);
   @(posedge clk);
   cfg.en = 0;
+  wait_periods(2);
+  for (int p = 0; p < PHASES; p++) write_floor(p, 0, 0);
   wait_periods(2);
   for (int r = 0; r < RAILS; r++) set_band(r, 1);
   wait_periods(3);

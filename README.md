@@ -123,8 +123,9 @@ outside CI once a unit's tests pass. It draws half of the lines from control
 logic and half from datapath with a seeded `shuf`, and picks each fault from
 `dv/mutants/operators.txt`.
 
-A mutant is killed when its test fails. A survivor fails the target unless it
-is waived in `dv/mutants/waivers.txt`, which holds at most two rows. A mutant
+A mutant is killed when its test fails. A survivor fails the target unless
+eqy proves it equivalent to the original file (rows in `dv/mutants/proofs.txt`)
+or it is waived in `dv/mutants/waivers.txt`, which holds at most two rows. A mutant
 that does not build, times out or whose line is gone is not a kill and also
 fails the target.
 
