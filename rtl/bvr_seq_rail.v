@@ -154,17 +154,20 @@ module bvr_seq_rail #(
   // ---------------------------------------------------------------------------
   // Soft start runs at reduced error gain, and the step to full gain kicks the
   // derivative term by the error at that moment. The rail therefore waits at
-  // the target until the error is within one code, or for 255 periods.
-  reg       err_near_q;
-  reg [7:0] settle_cnt_q;
+  // the target until the latest error is within one code, or for 255 periods.
+  // The latest error also sets the pre-bias start below.
+  reg  [BVR_ERR_W-1:0] err_last_q;
+  reg  [          7:0] settle_cnt_q;
+  wire                 err_near = (err_last_q == 8'd0) || (err_last_q == 8'd1) ||
+                                  (err_last_q == 8'hFF);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_near_q   <= 1'b0;
+      err_last_q   <= {BVR_ERR_W{1'b0}};
       settle_cnt_q <= 8'd0;
     end else begin
       if (err_vld_i) begin
-        err_near_q <= (verr_i == 8'd0) || (verr_i == 8'd1) || (verr_i == 8'hFF);
+        err_last_q <= verr_i;
       end
       if (state_q != BVR_RAIL_SOFT_START || vset_q != target_i) begin
         settle_cnt_q <= 8'd0;
@@ -212,7 +215,7 @@ module bvr_seq_rail #(
         end
         BVR_RAIL_SOFT_START: begin
           if (!enable_i) state_d = BVR_RAIL_OFF;
-          else if (vset_q == target_i && (err_near_q || settle_cnt_q == SETTLE_TIMEOUT))
+          else if (vset_q == target_i && (err_near || settle_cnt_q == SETTLE_TIMEOUT))
             state_d = BVR_RAIL_REGULATE;
         end
         BVR_RAIL_REGULATE: begin
@@ -238,18 +241,9 @@ module bvr_seq_rail #(
   // code is 0, so the error code reads the output in 2 mV steps. Starting at
   // 0 mV into a charged output would kick the compensator at full error.
   wire [8:0] slew_next = {1'b0, slew_cnt_q} + 9'd1;
-  reg  [BVR_ERR_W-1:0]  err_last_q;
   wire [BVR_VSET_W-1:0] prebias = err_last_q[BVR_ERR_W-1] ? {BVR_VSET_W{1'b0}} :
                                   {{(BVR_VSET_W - BVR_ERR_W) {1'b0}}, err_last_q[BVR_ERR_W-2:0], 1'b0};
   wire                  start_now = (state_q == BVR_RAIL_OFF) && (state_d == BVR_RAIL_SOFT_START);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_last_q <= {BVR_ERR_W{1'b0}};
-    end else if (err_vld_i) begin
-      err_last_q <= verr_i;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
