@@ -115,9 +115,8 @@ other module is found by its file name on the include path.
 
 Each row of `dv/mutants/mutants.tsv` is a one-line RTL fault with its old and
 new text and the tests that must catch it (several tests may be named,
-separated by semicolons, and any failing one kills the mutant). A survivor
-that is equivalent to the design is waived in `dv/mutants/waivers.txt` with its
-reason, two at most. Rows are drawn by
+separated by semicolons, and any failing one kills the mutant). Rows are
+drawn by
 `dv/mutants/draw.sh COUNT "<build> <test> <seed>" UNIT...`, which is run by hand
 outside CI once a unit's tests pass. It draws half of the lines from control
 logic and half from datapath with a seeded `shuf`, and picks each fault from
