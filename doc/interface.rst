@@ -479,8 +479,20 @@ A qualified shoot-through event on phase ``i`` backs off edges of phase ``i`` by
 each backed-off edge's floor to its live value at the flag plus ``BACKOFF``,
 saturated at 205. The edges backed off are those of phase ``i`` that the
 running optimizer group holds shorter than their A setting, or both edges when
-no group is running or the group shortened neither. When both floors of the
-phase are already at 205, a rail fault is raised instead.
+no group is running or the group shortened neither. When every edge to be backed
+off already has its floor at 205, after any software floor write of the same
+boundary, a rail fault is raised instead. Events that arrive before the
+boundary, including in the boundary cycle itself, are applied together as one
+event.
+
+The boundary at which an event of phase ``i`` is applied starts a hold on that
+phase, because the phase may already have latched its next cycle with the old
+dead times and flag once more. A held phase's events are still counted and
+still flag the estimator window, but they cause no back-off, floor raise, rail
+fault or group abort. The hold ends with the first ``bvr_dpwm_start`` of the
+phase whose ``bvr_dpwm_latch`` came in a cycle after the boundary cycle, and an
+event in the cycle of that start is still ignored. A latch in the boundary cycle
+itself sees the old values and does not end the hold. Reset clears every hold.
 
 Where events meet at one period boundary on one edge, they are applied in the
 order optimizer move, band load, software ``DT_CMD`` write, software ``FLOOR``
@@ -573,12 +585,16 @@ Verdict                                       Step and setting
 B better, same direction as the last accept   B becomes A, step doubles (up to
                                               ``MAX_STEP``)
 B better, otherwise                           B becomes A
-A better                                      Direction reverses, step halves
-                                              (down to 1)
+A better                                      Reversal: direction reverses,
+                                              step halves (down to 1)
 Inconclusive, before the group's first        Step doubles (up to ``MAX_STEP``)
 accept or reversal
-Inconclusive, afterwards                      No change
+Inconclusive, afterwards                      Reversal, as for A better
 ============================================  =================================
+
+An inconclusive verdict after the first accept is treated as a reversal so that
+a step straddling the minimum, with equal loss at A and B, is halved instead of
+being repeated. A clamp skip is not a decision and is not a reversal.
 
 Every accepted value is also written to the rail's current band as a learned
 optimum and marked valid. A group is converged after ``CONV_R`` decisions in a

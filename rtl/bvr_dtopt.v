@@ -27,6 +27,8 @@ module bvr_dtopt #(
     input wire [RAILS*13-1:0] bvr_prot_irail_i,
     input wire                bvr_prot_irail_vld_i,
     input wire [         5:0] bvr_prot_shoot_i,
+    input wire [         5:0] bvr_dpwm_latch_i,
+    input wire [         5:0] bvr_dpwm_start_i,
     input wire [ RAILS*2-1:0] bvr_seq_state_i,
     input wire [         5:0] bvr_seq_phase_on_i,
 
@@ -105,16 +107,27 @@ module bvr_dtopt #(
   // ---------------------------------------------------------------------------
   // Shoot-through events held to the boundary
   // ---------------------------------------------------------------------------
+  // A phase is held from the boundary that applies its event until it starts a
+  // cycle latched after that boundary. The cycle it had already latched still
+  // runs with the old dead times and may flag again.
   reg  [BVR_PHASES-1:0] shoot_pend_q;
-  wire [BVR_PHASES-1:0] shoot_now = shoot_pend_q | bvr_prot_shoot_i;
+  reg  [BVR_PHASES-1:0] shoot_hold_q;
+  reg  [BVR_PHASES-1:0] hold_latched_q;
+  wire [BVR_PHASES-1:0] shoot_event = bvr_prot_shoot_i & ~shoot_hold_q;
+  wire [BVR_PHASES-1:0] shoot_now = shoot_pend_q | shoot_event;
+  wire [BVR_PHASES-1:0] hold_set = bvr_dpwm_period_i ? shoot_now : {BVR_PHASES{1'b0}};
+  wire [BVR_PHASES-1:0] hold_end = shoot_hold_q & hold_latched_q & bvr_dpwm_start_i;
+  wire [BVR_PHASES-1:0] hold_latch = shoot_hold_q & bvr_dpwm_latch_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shoot_pend_q <= {BVR_PHASES{1'b0}};
-    end else if (bvr_dpwm_period_i) begin
-      shoot_pend_q <= {BVR_PHASES{1'b0}};
+      shoot_pend_q   <= {BVR_PHASES{1'b0}};
+      shoot_hold_q   <= {BVR_PHASES{1'b0}};
+      hold_latched_q <= {BVR_PHASES{1'b0}};
     end else begin
-      shoot_pend_q <= shoot_now;
+      shoot_pend_q   <= bvr_dpwm_period_i ? {BVR_PHASES{1'b0}} : shoot_now;
+      shoot_hold_q   <= (shoot_hold_q & ~hold_end) | hold_set;
+      hold_latched_q <= (hold_latched_q | hold_latch) & ~hold_end & ~hold_set;
     end
   end
 

@@ -329,7 +329,9 @@ module bvr_dtopt_ctrl #(
       new_early = 1'b0;
       new_moved = 1'b1;
       new_run   = {RUN_W{1'b0}};
-    end else if (verdict_q == VERDICT_A) begin
+    end else if (verdict_q == VERDICT_A || !early_cur_q) begin
+      // Inconclusive after the first accept or reversal is taken as a
+      // reversal, because a step straddling the minimum would repeat forever.
       new_step     = (step_cur_q > 8'd1) ? {1'b0, step_cur_q[STEP_W-1:1]} : 8'd1;
       new_down     = ~down_cur_q;
       new_early    = 1'b0;
@@ -337,8 +339,7 @@ module bvr_dtopt_ctrl #(
       new_counting = 1'b1;
       new_run      = counting_cur_q ? run_inc : {{(RUN_W - 1) {1'b0}}, 1'b1};
     end else begin
-      if (early_cur_q) new_step = double_step(step_cur_q, step_limit);
-      if (counting_cur_q) new_run = run_inc;
+      new_step = double_step(step_cur_q, step_limit);
     end
     new_conv = new_counting && (new_run >= conv_count_i);
   end

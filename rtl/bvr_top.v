@@ -487,6 +487,8 @@ module bvr_top #(
       .bvr_prot_irail_i      (bvr_prot_irail),
       .bvr_prot_irail_vld_i  (bvr_prot_irail_vld),
       .bvr_prot_shoot_i      (bvr_prot_shoot),
+      .bvr_dpwm_latch_i      (bvr_dpwm_latch),
+      .bvr_dpwm_start_i      (bvr_dpwm_start),
       .bvr_seq_state_i       (bvr_seq_state),
       .bvr_seq_phase_on_i    (bvr_seq_phase_on),
       .bvr_regs_opt_en_i     (bvr_regs_opt_en),

@@ -26,7 +26,10 @@ module bvr_dtopt_chk #(
     input logic [11:0] opt_member,
     input logic [11:0] learn_wr,
     input logic        opt_use_b,
-    input logic        opt_frozen
+    input logic        opt_frozen,
+
+    // Shoot-through hold
+    input logic [ 5:0] shoot_hold_q
 );
 
   localparam logic [7:0] DT_MAX = 8'd205;
@@ -68,6 +71,7 @@ module bvr_dtopt_chk #(
   logic [11:0] group_edges_q;
   logic        in_flight_q;
   logic        flagged_q;
+  logic [ 5:0] held_boundary_q;
 
   always_ff @(posedge clk) begin
     floor_lh_q <= bvr_opt_floor_lh_o;
@@ -77,10 +81,12 @@ module bvr_dtopt_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_edges_q <= '0;
-      in_flight_q   <= 1'b0;
-      flagged_q     <= 1'b0;
+      group_edges_q   <= '0;
+      in_flight_q     <= 1'b0;
+      flagged_q       <= 1'b0;
+      held_boundary_q <= '0;
     end else begin
+      held_boundary_q <= {6{bvr_dpwm_period_i}} & shoot_hold_q & ~bvr_regs_floor_wr_i;
       if (bvr_opt_group_start_o) begin
         group_edges_q <= opt_member;
         in_flight_q   <= 1'b1;
@@ -144,6 +150,11 @@ module bvr_dtopt_chk #(
     a_live_range_hl :
     assert property (@(posedge clk) disable iff (!rst_n)
         live_hl <= DT_MAX && live_hl >= floor_hl && live_hl >= HARD_FLOOR);
+
+    // A held phase gets no floor raise
+    a_held_phase_no_raise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held_boundary_q[p] |-> floor_lh == floor_lh_q[p*8+:8] && floor_hl == floor_hl_q[p*8+:8]);
 
     // Hardware only raises a floor
     a_floor_lowered_by_sw_only :

@@ -19,6 +19,11 @@ module dtopt_harness
   localparam int WINDOW_PERIODS = 2;
   localparam int VERDICT_DELAY = 6;
   localparam int DONE_DELAY = 3;
+  localparam int LATCH_LEAD = 5;
+
+  // Cycle starts within the period, one per phase. Phase 0 starts in the
+  // boundary cycle and so latches before it, and phase 1 latches in it.
+  localparam int START_CYCLE[PHASES] = '{0, 5, 8, 12, 16, 20};
 
   // ---------------------------------------------------------------------------
   // DUT signals
@@ -37,6 +42,8 @@ module dtopt_harness
   logic [RAILS*13-1:0] p_irail;
   logic               irail_vld;
   logic [        5:0] shoot;
+  logic [        5:0] dpwm_latch;
+  logic [        5:0] dpwm_start;
   logic [RAILS*2-1:0] p_state;
   logic [        5:0] phase_on;
   logic               opt_en;
@@ -88,6 +95,8 @@ module dtopt_harness
       .bvr_prot_irail_i       (p_irail),
       .bvr_prot_irail_vld_i   (irail_vld),
       .bvr_prot_shoot_i       (shoot),
+      .bvr_dpwm_latch_i       (dpwm_latch),
+      .bvr_dpwm_start_i       (dpwm_start),
       .bvr_seq_state_i        (p_state),
       .bvr_seq_phase_on_i     (phase_on),
       .bvr_regs_opt_en_i      (opt_en),
@@ -127,6 +136,8 @@ module dtopt_harness
   int        opt_point[EDGES];
   int        loss_margin;
   int        noise_pct;
+  int        flat_low;
+  int        flat_high;
   int        script[$];
   bit [5:0]  req_dt_wr;
   bit [5:0]  req_floor_wr;
@@ -155,9 +166,16 @@ module dtopt_harness
     if (errors < 20) $display("[%0t] RAILS=%0d ERROR: %s", $time, RAILS, what);
   endfunction
 
+  // Quadratic about each edge's optimum, or flat between flat_low and
+  // flat_high and linear outside when flat_high is set
   function automatic int loss();
     int sum = 0;
-    for (int e = 0; e < EDGES; e++) sum += (live_of(e) - opt_point[e]) * (live_of(e) - opt_point[e]);
+    for (int e = 0; e < EDGES; e++) begin
+      int value = live_of(e);
+      if (flat_high == 0) sum += (value - opt_point[e]) * (value - opt_point[e]);
+      else if (value < flat_low) sum += flat_low - value;
+      else if (value > flat_high) sum += value - flat_high;
+    end
     return sum;
   endfunction
 
@@ -207,6 +225,8 @@ module dtopt_harness
       dt_wr           = '0;
       floor_wr        = '0;
       shoot           = '0;
+      dpwm_latch      = '0;
+      dpwm_start      = '0;
       irail_vld       = 0;
       pe_apply_b      = 0;
       pe_apply_a      = 0;
@@ -381,6 +401,13 @@ module dtopt_harness
     end
     irail_vld = (cycle_in_period == PERIOD / 2);
 
+    // Latch and start strobes of the switching phases
+    for (int p = 0; p < PHASES; p++) begin
+      dpwm_start[p] = cfg.phase_on[p] && cycle_in_period == START_CYCLE[p];
+      dpwm_latch[p] = cfg.phase_on[p] &&
+          cycle_in_period == (START_CYCLE[p] + PERIOD - LATCH_LEAD) % PERIOD;
+    end
+
     for (int p = 0; p < PHASES; p++) begin
       p_dt_lh[p*8+:8]    = 8'(cfg.dt_lh[p]);
       p_dt_hl[p*8+:8]    = 8'(cfg.dt_hl[p]);
@@ -409,6 +436,8 @@ module dtopt_harness
     cfg.dt_wr       = dt_wr;
     cfg.floor_wr    = floor_wr;
     cfg.shoot       = shoot;
+    cfg.latch       = dpwm_latch;
+    cfg.start       = dpwm_start;
     cfg.irail_vld   = irail_vld;
     cfg.busy        = pe_busy;
     cfg.apply_b     = pe_apply_b;
@@ -468,6 +497,13 @@ module dtopt_harness
     wait_periods(2);
   endtask
 
+  // One-cycle event in the given cycle of the period, counted from the boundary
+  task automatic shoot_in_cycle(int p, int cycle);
+    do @(posedge clk); while (cycle_in_period != (cycle + PERIOD - 1) % PERIOD);
+    req_shoot[p] = 1;
+    @(posedge clk);
+  endtask
+
   task automatic set_band(int r, int b);
     @(posedge clk);
     cfg.irail[r] = (b == 0) ? 50 : cfg.thr[r][b] + 60;
@@ -504,6 +540,8 @@ module dtopt_harness
     for (int e = 0; e < EDGES; e++) opt_point[e] = 60 + 5 * e;
     loss_margin = 0;
     noise_pct   = 0;
+    flat_low    = 0;
+    flat_high   = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -532,6 +570,8 @@ module dtopt_harness
       "dtopt_shoot_group":   test_shoot_group();
       "dtopt_shoot_idle":    test_shoot_idle();
       "dtopt_shoot_ceiling": test_shoot_ceiling();
+      "dtopt_shoot_hold":    test_shoot_hold();
+      "dtopt_flat":          test_flat();
       "dtopt_learn":         test_learn();
       "dtopt_rails":         test_rails();
       "dtopt_random":        test_random();

@@ -30,6 +30,8 @@ package dtopt_pkg;
     int       floor_lh[PHASES];
     int       floor_hl[PHASES];
     bit [5:0] shoot;
+    bit [5:0] latch;
+    bit [5:0] start;
     int       rail_state[2];
     bit [5:0] phase_on;
     int       irail[2];
@@ -74,6 +76,8 @@ package dtopt_pkg;
     int band[2];
     int pending[2];
     bit [5:0] shoot_pend;
+    bit [5:0] hold;
+    bit [5:0] latched_after;
 
     // Optimizer
     group_t groups[EDGES+4];
@@ -126,19 +130,21 @@ package dtopt_pkg;
         trim_ptr[r]   = 0;
         settle_cnt[r] = 0;
       end
-      shoot_pend  = 0;
-      turn        = 0;
-      active      = 0;
-      freeze      = 0;
-      decisions   = 0;
-      in_flight   = 0;
-      accept_pend = 0;
-      member      = 0;
-      in_b        = 0;
-      exp_start   = 0;
-      exp_abort   = 0;
-      exp_fault   = 0;
-      skips       = 0;
+      shoot_pend    = 0;
+      hold          = 0;
+      latched_after = 0;
+      turn          = 0;
+      active        = 0;
+      freeze        = 0;
+      decisions     = 0;
+      in_flight     = 0;
+      accept_pend   = 0;
+      member        = 0;
+      in_b          = 0;
+      exp_start     = 0;
+      exp_abort     = 0;
+      exp_fault     = 0;
+      skips         = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -219,8 +225,16 @@ package dtopt_pkg;
     // -------------------------------------------------------------------------
     function void cycle(inputs_t in);
       bit frozen = freeze || in.flag;
-      if (in.period) boundary(in, frozen);
-      else shoot_pend |= in.shoot;
+      bit [5:0] events = in.shoot & ~hold;
+      bit [5:0] ends = hold & latched_after & in.start;
+
+      // Hold after a back-off, ended by a cycle latched after it
+      latched_after |= hold & in.latch;
+      hold &= ~ends;
+      latched_after &= ~ends;
+
+      if (in.period) boundary(in, frozen, events);
+      else shoot_pend |= events;
       if (in.verdict_vld && in_flight) decide(in);
       if (in.irail_vld) for (int r = 0; r < rails; r++) band_sample(in, r);
       if (in.flag || (in.win_done && in.win_flag)) freeze = 1;
@@ -242,8 +256,8 @@ package dtopt_pkg;
     // -------------------------------------------------------------------------
     // Period boundary
     // -------------------------------------------------------------------------
-    function void boundary(inputs_t in, bit frozen);
-      bit [5:0] shoot_now = shoot_pend | in.shoot;
+    function void boundary(inputs_t in, bit frozen, bit [5:0] events);
+      bit [5:0] shoot_now = shoot_pend | events;
       bit regulate[2];
       bit ready[2];
       bit band_load[2];
@@ -257,10 +271,14 @@ package dtopt_pkg;
       int new_live[EDGES];
       int new_floor[EDGES];
 
+      exp_start = 0;
+      exp_abort = 0;
+      exp_fault = 0;
+
+      // Events applied here start a hold on their phases
       shoot_pend = 0;
-      exp_start  = 0;
-      exp_abort  = 0;
-      exp_fault  = 0;
+      hold |= shoot_now;
+      latched_after &= ~shoot_now;
       for (int e = 0; e < EDGES; e++) begin
         active_now[e]  = in.phase_on[e/2];
         sw_edges[e]    = in.dt_wr[e/2];
@@ -422,9 +440,15 @@ package dtopt_pkg;
         grp.moved = 0;
         grp.run   = grp.counting ? min2(grp.run + 1, 255) : 1;
         grp.counting = 1;
+      end else if (grp.early) begin
+        grp.step = min2(2 * grp.step, limit);
       end else begin
-        if (grp.early) grp.step = min2(2 * grp.step, limit);
-        if (grp.counting) grp.run = min2(grp.run + 1, 255);
+        // After the first accept or reversal, inconclusive is a reversal
+        grp.step  = grp.step > 1 ? grp.step / 2 : 1;
+        grp.down  = !grp.down;
+        grp.moved = 0;
+        grp.run   = grp.counting ? min2(grp.run + 1, 255) : 1;
+        grp.counting = 1;
       end
       grp.conv  = grp.counting && grp.run >= in.conv_r;
       grp.fresh = 0;

@@ -26,7 +26,7 @@ task automatic test_double();
   if (start_steps[0] != 16 || start_steps[2] != 32 || start_steps[4] != 64 || start_steps[6] != 64)
     fail($sformatf("HL steps %0d %0d %0d %0d", start_steps[0], start_steps[2], start_steps[4],
                    start_steps[6]));
-  // After the reversal, inconclusive keeps the halved step
+  // The reversal halves the step
   if (start_steps[8] != 32) fail($sformatf("HL step after reversal %0d", start_steps[8]));
 endtask
 
@@ -185,6 +185,115 @@ task automatic test_shoot_ceiling();
   wait_apply_b();
   shoot_at(p);
   wait_periods(4);
+endtask
+
+// ---------------------------------------------------------------------------
+// A held phase ignores its flags until a cycle latched after the back-off
+// ---------------------------------------------------------------------------
+task automatic expect_phase(int p, int lh, int hl, string what);
+  if (live_of(2 * p) != lh || live_of(2 * p + 1) != hl || floor_of(2 * p) != lh ||
+      floor_of(2 * p + 1) != hl)
+    fail($sformatf("phase %0d %s: live %0d/%0d floor %0d/%0d, expected %0d/%0d", p, what,
+                   live_of(2 * p), live_of(2 * p + 1), floor_of(2 * p), floor_of(2 * p + 1), lh, hl));
+endtask
+
+task automatic test_shoot_hold();
+  int aborts;
+
+  // Phase 0 latched its next cycle before the boundary of the back-off
+  write_dt(0, 120, 90);
+  wait_periods(2);
+  shoot_in_cycle(0, 10);
+  shoot_in_cycle(0, 3);
+  expect_phase(0, 128, 98, "after the first event");
+  shoot_in_cycle(0, 21);
+  shoot_in_cycle(0, 0);
+  wait_periods(1);
+  expect_phase(0, 128, 98, "after held events");
+  shoot_in_cycle(0, 5);
+  wait_periods(1);
+  expect_phase(0, 136, 106, "after an event from a fresh cycle");
+
+  // Phase 1 latches in the boundary cycle itself, which still sees old values
+  write_dt(1, 60, 70);
+  wait_periods(2);
+  shoot_in_cycle(1, 10);
+  shoot_in_cycle(1, 8);
+  shoot_in_cycle(1, 3);
+  wait_periods(1);
+  expect_phase(1, 68, 78, "after events before the first fresh start");
+  shoot_in_cycle(1, 7);
+  wait_periods(1);
+  expect_phase(1, 76, 86, "after an event past the fresh start");
+
+  // Phase 4 latches and starts a fresh cycle within the period of the back-off
+  write_dt(4, 100, 100);
+  wait_periods(2);
+  shoot_in_cycle(4, 2);
+  wait_periods(1);
+  shoot_in_cycle(4, 14);
+  shoot_in_cycle(4, 20);
+  wait_periods(1);
+  expect_phase(4, 116, 116, "after an event past the fresh start");
+  if (faults_seen != 0) fail("rail fault from a held phase");
+
+  // During a group only the shortened edge backs off, once. The floors of
+  // phase 0 are lowered first, or they would stop the group shortening it.
+  write_floor(0, 0, 0);
+  wait_periods(2);
+  script = '{1, 1};
+  enable_optimizer();
+  wait_starts(1);
+  wait_apply_b();
+  aborts = aborts_seen;
+  shoot_in_cycle(0, 10);
+  shoot_in_cycle(0, 2);
+  shoot_in_cycle(0, 22);
+  wait_periods(1);
+  if (aborts_seen != aborts + 1) fail($sformatf("%0d aborts for one back-off", aborts_seen - aborts));
+  if (live_of(0) != 136 || floor_of(0) != 0) fail("LH edge of phase 0 moved on an HL back-off");
+  // The abort restores A before the back-off, and the floor rises from B
+  if (live_of(1) != 106 + 8 || floor_of(1) != 106 - 16 + 8)
+    fail($sformatf("HL edge of phase 0 at %0d floor %0d after one back-off", live_of(1), floor_of(1)));
+  wait_starts(1);
+  wait_verdicts(1);
+endtask
+
+// ---------------------------------------------------------------------------
+// Flat loss across a step that straddles the minimum
+// ---------------------------------------------------------------------------
+// After the first accept every B lands on the flat, so each verdict is
+// inconclusive. The group must halve and reverse each time and converge.
+task automatic test_flat();
+  int steps[4][$];
+  int trim_after[2] = '{0, 0};
+
+  flat_low          = 25;
+  flat_high         = 130;
+  cfg.step_start    = 64;
+  cfg.step_max      = 64;
+  cfg.conv_r        = 3;
+  for (int p = 0; p < PHASES; p++) write_dt(p, 157, 157);
+  wait_periods(2);
+  enable_optimizer();
+  wait_starts(8 * RAILS + RAILS);
+  for (int e = 0; e < EDGES; e++) if (live_of(e) != 93) fail($sformatf("edge %0d at %0d", e, live_of(e)));
+
+  // Common-mode steps: accept at 64 to 93, then B at 29, 125 and 77
+  for (int i = 0; i < start_codes.size(); i++) begin
+    if (is_trim(start_codes[i])) trim_after[(RAILS > 1 && start_codes[i] - 16 >= 8) ? 1 : 0]++;
+    else steps[start_codes[i]].push_back(start_steps[i]);
+  end
+  for (int r = 0; r < RAILS; r++) begin
+    for (int t = 0; t < 2; t++) begin
+      int code = 2 * r + t;
+      if (steps[code].size() != 4 || steps[code][0] != 64 || steps[code][1] != 64 ||
+          steps[code][2] != 32 || steps[code][3] != 16)
+        fail($sformatf("common-mode group %0d steps %p, expected 64 64 32 16", code, steps[code]));
+    end
+    if (trim_after[r] == 0) fail($sformatf("rail %0d did not move on to trim", r));
+  end
+  wait_verdicts(1);
 endtask
 
 // ---------------------------------------------------------------------------

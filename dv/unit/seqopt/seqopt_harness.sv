@@ -30,6 +30,11 @@ module seqopt_harness #(
   localparam int FLT_ERR_STALE = 4;
   localparam int FLT_ERR_FROZEN = 5;
   localparam int FLT_SHOOT = 6;
+  localparam int LATCH_LEAD = 5;
+
+  // Cycle starts within the period. Phase 0 latches before the boundary and
+  // phase 1 latches in the boundary cycle.
+  localparam int START_CYCLE[PHASES] = '{0, 4, 7, 10, 14, 17};
 
   // ---------------------------------------------------------------------------
   // Stimulus
@@ -66,6 +71,8 @@ module seqopt_harness #(
   logic        [     12:0] hyst         [ RAILS];
   logic        [      7:0] backoff;
   logic        [      5:0] shoot;
+  logic        [      5:0] dpwm_latch;
+  logic        [      5:0] dpwm_start;
 
   // ---------------------------------------------------------------------------
   // Packing
@@ -187,6 +194,8 @@ module seqopt_harness #(
       .bvr_prot_irail_i     (p_irail),
       .bvr_prot_irail_vld_i (irail_vld),
       .bvr_prot_shoot_i     (shoot),
+      .bvr_dpwm_latch_i     (dpwm_latch),
+      .bvr_dpwm_start_i     (dpwm_start),
       .bvr_seq_state_i      (seq_state),
       .bvr_seq_phase_on_i   (6'h3F),
       .bvr_regs_opt_en_i    (1'b0),
@@ -240,6 +249,11 @@ module seqopt_harness #(
 
   assign period = rst_n && (cycle % PERIOD == PERIOD - 1);
 
+  for (genvar p = 0; p < PHASES; p++) begin : g_strobe
+    assign dpwm_start[p] = rst_n && (cycle % PERIOD == START_CYCLE[p]);
+    assign dpwm_latch[p] = rst_n && (cycle % PERIOD == (START_CYCLE[p] + PERIOD - LATCH_LEAD) % PERIOD);
+  end
+
   // ---------------------------------------------------------------------------
   // Dead-time store reference model
   // ---------------------------------------------------------------------------
@@ -248,6 +262,8 @@ module seqopt_harness #(
   int m_band[RAILS];
   int m_pend[RAILS];
   bit m_shoot_pend[PHASES];
+  bit m_hold[PHASES];
+  bit m_latched[PHASES];
   bit m_shoot_fault[RAILS];
 
   function automatic int rail_of(int p);
@@ -278,14 +294,28 @@ module seqopt_harness #(
         m_pend[r] = 0;
         m_shoot_fault[r] = 0;
       end
-      foreach (m_shoot_pend[p]) m_shoot_pend[p] = 0;
+      foreach (m_shoot_pend[p]) begin
+        m_shoot_pend[p] = 0;
+        m_hold[p]       = 0;
+        m_latched[p]    = 0;
+      end
     end else begin
       int new_pend[RAILS];
       bit band_change[RAILS];
       bit shoot_now[PHASES];
 
       foreach (m_shoot_fault[r]) m_shoot_fault[r] = 0;
-      foreach (shoot_now[p]) shoot_now[p] = m_shoot_pend[p] | shoot[p];
+      // A held phase ignores its events until it starts a cycle latched after
+      // the boundary that applied the last one
+      foreach (shoot_now[p]) begin
+        shoot_now[p] = m_shoot_pend[p] | (shoot[p] & !m_hold[p]);
+        if (m_hold[p] && m_latched[p] && dpwm_start[p]) begin
+          m_hold[p]    = 0;
+          m_latched[p] = 0;
+        end else if (m_hold[p] && dpwm_latch[p]) begin
+          m_latched[p] = 1;
+        end
+      end
 
       // Band decision from this cycle's sample
       for (int r = 0; r < RAILS; r++) begin
@@ -332,6 +362,10 @@ module seqopt_harness #(
             m_floor[p][e] = f;
           end
           if (shoot_now[p] && full) m_shoot_fault[r] = 1;
+          if (shoot_now[p]) begin
+            m_hold[p]    = 1;
+            m_latched[p] = 0;
+          end
           m_shoot_pend[p] = 0;
         end
       end else begin

@@ -329,6 +329,16 @@ task automatic shoot_at(int p);
   past_boundary();
 endtask
 
+// Waits past the start of a cycle latched after the last boundary
+task automatic wait_fresh_start(int p);
+  bit latched = 1'b0;
+  while (!(latched && dpwm_start[p])) begin
+    if (dpwm_latch[p]) latched = 1'b1;
+    step();
+  end
+  step();
+endtask
+
 task automatic test_dtopt_ceiling();
   check_store = 1'b1;
   for (int r = 0; r < RAILS; r++) target[r] = 10'd2;
@@ -347,7 +357,12 @@ task automatic test_dtopt_ceiling();
     expect_eq("floor raised", int'(opt_floor_lh[p*8+:8]), DT_MAX);
     expect_eq("no fault yet", int'(fault_of(r)), 0);
 
-    // The second event finds no room left, latched a cycle after the pulse
+    // A repeat before a fresh cycle starts is held, and one after it finds no
+    // room left, latched a cycle after the pulse
+    shoot_at(p);
+    expect_eq("state after a held event", state_of(r), REGULATE);
+    expect_eq("no fault from a held event", int'(fault_of(r)), 0);
+    wait_fresh_start(p);
     shoot_at(p);
     step();
     expect_eq("state after ceiling", state_of(r), FAULT);
@@ -370,6 +385,7 @@ task automatic test_dtopt_ceiling();
     expect_eq("written HL at hard floor", int'(opt_dt_hl[p*8+:8]), HARD_FLOOR);
 
     // Back-off from a written value
+    wait_fresh_start(p);
     shoot_at(p);
     expect_eq("backed-off LH", int'(opt_dt_lh[p*8+:8]), 100 + int'(backoff));
     expect_eq("raised LH floor", int'(opt_floor_lh[p*8+:8]), 100 + int'(backoff));
