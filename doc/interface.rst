@@ -585,16 +585,18 @@ Verdict                                       Step and setting
 B better, same direction as the last accept   B becomes A, step doubles (up to
                                               ``MAX_STEP``)
 B better, otherwise                           B becomes A
-A better                                      Reversal: direction reverses,
-                                              step halves (down to 1)
+A better                                      Direction reverses, step halves
+                                              (down to 1)
 Inconclusive, before the group's first        Step doubles (up to ``MAX_STEP``)
 accept or reversal
-Inconclusive, afterwards                      Reversal, as for A better
+Inconclusive, afterwards                      Direction reverses, step halves
+                                              (down to 1)
 ============================================  =================================
 
-An inconclusive verdict after the first accept is treated as a reversal so that
-a step straddling the minimum, with equal loss at A and B, is halved instead of
-being repeated. A clamp skip is not a decision and is not a reversal.
+An inconclusive verdict after the group's first accept or reversal is a
+reversal in every respect, like A better, so a step that straddles the minimum
+with equal loss at A and B is halved rather than repeated. A clamp skip is not
+a decision and is not a reversal.
 
 Every accepted value is also written to the rail's current band as a learned
 optimum and marked valid. A group is converged after ``CONV_R`` decisions in a
