@@ -6,6 +6,8 @@ SHELL        := /bin/bash
 OUT          ?= build
 JOBS         ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
+LONG_TIMEOUT ?= 14400
+LONG_LIST    := dv/tests/long/list.txt
 BUILDS       := 6p 4p2
 WAIVERS      := lint/verilator_waivers.vlt
 
@@ -15,7 +17,7 @@ ifeq ($(filter-out dumb,$(TERM)),)
 export TERM  := xterm
 endif
 
-.PHONY: ci lint elab test mutants clean
+.PHONY: ci lint elab test long mutants clean
 
 # -----------------------------------------------------------------------------
 # CI, in order, stopping at the first failure
@@ -81,6 +83,14 @@ test:
 	  git diff --stat -- dv/tests/cases; exit 1; fi
 	@python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
+# Long runs outside CI
+long:
+	@python3 dv/run_tests.py --out $(OUT)/long --jobs $(JOBS) --timeout $(LONG_TIMEOUT) \
+	  --list $(LONG_LIST)
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
 mutants:
 	@OUT=$(OUT) JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh
 

@@ -4,12 +4,14 @@
 # =============================================================================
 
 import argparse
-import concurrent.futures
 import glob
+import heapq
 import os
+import queue
 import re
 import subprocess
 import sys
+import threading
 import time
 
 # The RTL carries no timescale, so --timescale gives it one to avoid Verilator
@@ -27,6 +29,12 @@ TOP_BUILDS = {"6p": 1, "4p2": 2}
 TOP_INCLUDES = ["rtl/include", "dv/tb", "dv/models", "dv/checkers", "dv/tests"]
 ERROR_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed")
 
+# Work missing from the durations file is taken as long, so a newly listed
+# test starts early rather than last.
+DURATIONS = "dv/tests/durations.txt"
+UNKNOWN_BUILD_SECONDS = 300.0
+UNKNOWN_TEST_SECONDS = 900.0
+
 
 # -----------------------------------------------------------------------------
 # Test lists
@@ -42,6 +50,9 @@ def read_lines(path):
 def read_tests(root, lists, problems):
     tests = {}
     for path in lists:
+        if not os.path.isfile(os.path.join(root, path)):
+            problems.append(f"{path}: no such test list")
+            continue
         for number, fields in read_lines(os.path.join(root, path)):
             where = f"{path}:{number}"
             if len(fields) < 3 or not fields[2].isdigit() or int(fields[2]) == 0:
@@ -67,6 +78,44 @@ def read_known(root, path, problems):
             continue
         known[(fields[0], fields[1])] = " ".join(fields[2:])
     return known
+
+
+# -----------------------------------------------------------------------------
+# Durations
+# -----------------------------------------------------------------------------
+# One line per build or test as '<build> <test> <seed> <seconds>', with '-'
+# for the test and seed of a build.
+def read_durations(path):
+    durations = {}
+    if path and os.path.exists(path):
+        for _, fields in read_lines(path):
+            if len(fields) == 4:
+                try:
+                    durations[tuple(fields[:3])] = float(fields[3])
+                except ValueError:
+                    pass
+    return durations
+
+
+def write_durations(path, durations):
+    header = [
+        "# " + "=" * 77,
+        f"# {os.path.basename(path)} : measured build and run times, for run order",
+        "# " + "=" * 77,
+        "# Written by dv/run_tests.py --record. Seconds of wall-clock time; they",
+        "# only set the order in which builds and tests start.",
+    ]
+    width = max((len(key[1]) for key in durations), default=4)
+    with open(path, "w") as handle:
+        handle.write("\n".join(header) + "\n")
+        for key in sorted(durations):
+            build, test, seed = key
+            handle.write(f"{build:<12} {test:<{width}} {seed:>4} "
+                         f"{durations[key]:8.1f}\n")
+
+
+def build_key(build):
+    return (build, "-", "-")
 
 
 # -----------------------------------------------------------------------------
@@ -128,26 +177,136 @@ def build_one(root, out, build, jobs):
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-def run_one(root, out, binary, key, plusargs, timeout):
+# A run is stopped early only when --stop-on-fail has seen another test fail,
+# and it is then reported as STOPPED, never as a pass.
+def run_one(root, out, binary, key, plusargs, timeout, stop):
     build, name, seed = key
     log = os.path.join(out, f"{build}-{name}-{seed}.log")
     command = [binary, f"+TEST={name}", f"+SEED={seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + plusargs
     start = time.monotonic()
     with open(log, "w") as handle:
-        try:
-            status = subprocess.run(command, cwd=root, stdout=handle,
-                                    stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL,
-                                    timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            return "TIMEOUT", time.monotonic() - start
+        process = subprocess.Popen(command, cwd=root, stdout=handle,
+                                   stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL)
+        while True:
+            try:
+                status = process.wait(timeout=0.5)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+            if stop.is_set() or time.monotonic() - start > timeout:
+                process.kill()
+                process.wait()
+                verdict = "STOPPED" if stop.is_set() else "TIMEOUT"
+                return verdict, time.monotonic() - start
     with open(log, errors="replace") as handle:
         text = handle.read()
     passed = (status == 0
               and re.search(rf"^TEST {re.escape(name)} PASSED\s*$", text, re.M)
               and not ERROR_PATTERN.search(text))
     return ("PASS" if passed else "FAIL"), time.monotonic() - start
+
+
+# -----------------------------------------------------------------------------
+# Scheduler
+# -----------------------------------------------------------------------------
+# Builds and runs share one pool of job slots. The ready item with the longest
+# remaining path starts first. A build takes up to build_jobs free slots and
+# hands that count to Verilator, and a run takes one slot.
+def schedule(root, out, tests, builds, durations, args):
+    def seconds(key, unknown):
+        return durations.get(key, unknown)
+
+    longest = {}
+    for key in tests:
+        longest[key[0]] = max(longest.get(key[0], 0.0),
+                              seconds(key, UNKNOWN_TEST_SECONDS))
+
+    ready = []
+    order = 0
+
+    def push(priority, item):
+        nonlocal order
+        heapq.heappush(ready, (-priority, order, item))
+        order += 1
+
+    for build in sorted(builds):
+        push(seconds(build_key(build), UNKNOWN_BUILD_SECONDS) + longest.get(build, 0.0),
+             ("build", build))
+
+    free = args.jobs
+    running = 0
+    done = queue.Queue()
+    stop = threading.Event()
+    binaries = {}
+    build_errors = {}
+    results = {}
+    measured = {}
+
+    def start(item, slots):
+        def work():
+            began = time.monotonic()
+            if item[0] == "build":
+                outcome = build_one(root, out, item[1], slots)
+            else:
+                key = item[1]
+                outcome = run_one(root, out, binaries[key[0]], key, tests[key],
+                                  args.timeout, stop)
+            done.put((item, slots, outcome, time.monotonic() - began))
+        threading.Thread(target=work, daemon=True).start()
+
+    while ready or running:
+        while ready and free > 0:
+            _, _, item = heapq.heappop(ready)
+            if item[0] == "test" and stop.is_set():
+                results[item[1]] = "STOPPED"
+                print(f"STOPPED {' '.join(item[1])}", flush=True)
+                continue
+            slots = min(free, args.build_jobs) if item[0] == "build" else 1
+            free -= slots
+            running += 1
+            start(item, slots)
+        if not running:
+            continue
+
+        item, slots, outcome, elapsed = done.get()
+        free += slots
+        running -= 1
+
+        if item[0] == "build":
+            build = item[1]
+            binary, error = outcome
+            if error:
+                build_errors[build] = error
+                print(f"BUILD   {build}: {error}", flush=True)
+                for key in tests:
+                    if key[0] == build:
+                        results[key] = "NOBUILD"
+                        print(f"NOBUILD {' '.join(key)}", flush=True)
+                continue
+            binaries[build] = binary
+            measured[build_key(build)] = elapsed
+            print(f"BUILD   {build}: ok ({elapsed:.1f} s)", flush=True)
+            for position, key in enumerate(tests):
+                if key[0] == build:
+                    # Under --stop-on-fail the list order is kept, because the
+                    # table names its most likely catch first.
+                    priority = (-position if args.stop_on_fail
+                                else seconds(key, UNKNOWN_TEST_SECONDS))
+                    push(priority, ("test", key))
+            continue
+
+        key = item[1]
+        verdict, elapsed = outcome
+        results[key] = verdict
+        if verdict in ("PASS", "FAIL"):
+            measured[key] = elapsed
+        print(f"{verdict:<7} {' '.join(key)} ({elapsed:.1f} s)", flush=True)
+        if args.stop_on_fail and verdict == "FAIL":
+            stop.set()
+
+    return results, build_errors, measured
 
 
 # -----------------------------------------------------------------------------
@@ -158,11 +317,20 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--build-jobs", type=int, default=None)
+    parser.add_argument("--build-jobs", type=int, default=None,
+                        help="slots one build may take (default: half of --jobs)")
     parser.add_argument("--timeout", type=float, default=900.0)
     parser.add_argument("--list", action="append", dest="lists")
     parser.add_argument("--known", default="dv/tests/known_failures.txt")
+    parser.add_argument("--durations", default=DURATIONS,
+                        help="build and run times that set the start order")
+    parser.add_argument("--record", metavar="FILE",
+                        help="merge the times measured in this run into FILE")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="stop the remaining runs once one test fails")
     args = parser.parse_args()
+    args.jobs = max(1, args.jobs)
+    args.build_jobs = max(1, args.build_jobs or args.jobs // 2)
 
     root = os.path.abspath(args.root)
     out = os.path.abspath(args.out)
@@ -182,41 +350,28 @@ def main():
     tests = read_tests(root, lists, problems)
     known = read_known(root, args.known, problems)
     builds |= {key[0] for key in tests}
+    if not tests:
+        for problem in problems:
+            print(f"error: {problem}")
+        print(f"error: no tests listed in {', '.join(lists)}, nothing was checked")
+        return 1
 
-    # Build
-    binaries = {}
-    build_errors = {}
-    for build in sorted(builds):
-        binary, error = build_one(root, out, build, args.build_jobs or args.jobs)
-        if error:
-            build_errors[build] = error
-            print(f"BUILD   {build}: {error}", flush=True)
-        else:
-            binaries[build] = binary
-            print(f"BUILD   {build}: ok", flush=True)
-
-    # Run
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for key, plusargs in tests.items():
-            if key[0] in binaries:
-                futures[pool.submit(run_one, root, out, binaries[key[0]], key,
-                                    plusargs, args.timeout)] = key
-            else:
-                results[key] = "NOBUILD"
-                print(f"NOBUILD {' '.join(key)}", flush=True)
-        for future in concurrent.futures.as_completed(futures):
-            key = futures[future]
-            verdict, seconds = future.result()
-            results[key] = verdict
-            print(f"{verdict:<7} {' '.join(key)} ({seconds:.1f} s)", flush=True)
+    # Build and run
+    durations = read_durations(os.path.join(root, args.durations))
+    results, build_errors, measured = schedule(root, out, tests, builds,
+                                               durations, args)
+    if args.record:
+        recorded = read_durations(args.record)
+        recorded.update(measured)
+        write_durations(args.record, recorded)
 
     # Summary
-    passed = failed = known_failed = known_passed = 0
+    passed = failed = stopped = known_failed = known_passed = 0
     for key, verdict in sorted(results.items()):
         listed = known.get(key[:2])
-        if listed is not None and verdict != "NOBUILD":
+        if verdict == "STOPPED":
+            stopped += 1
+        elif listed is not None and verdict != "NOBUILD":
             if verdict == "PASS":
                 known_passed += 1
                 print(f"known failure now passes: {' '.join(key)}")
@@ -230,8 +385,9 @@ def main():
     for problem in problems:
         print(f"error: {problem}")
     print(f"{known_failed} known failures, {known_passed} listed as known but passed")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or build_errors or problems else 0
+    print(f"{passed} passed, {failed} failed"
+          + (f", {stopped} stopped after a failure" if stopped else ""))
+    return 1 if failed or stopped or build_errors or problems else 0
 
 
 if __name__ == "__main__":

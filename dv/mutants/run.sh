@@ -14,8 +14,9 @@ out=$(realpath -m "${OUT:-build}/mutants")
 jobs=${JOBS:-$(nproc)}
 timeout=${MUTANT_TIMEOUT:-600}
 
-# Each case builds with two jobs, so half as many cases run at once.
-parallel=$((jobs / 2 > 0 ? jobs / 2 : 1))
+# Each case builds and runs with two jobs, so half as many cases run at once.
+case_jobs=$((jobs < 2 ? 1 : 2))
+parallel=$((jobs / case_jobs))
 
 # -----------------------------------------------------------------------------
 # One case: copy, apply, build and run
@@ -47,9 +48,11 @@ run_case() {
   # Several tests of one build may be named, separated by semicolons
   tr ';' '\n' <<< "$test" > "$dir/list.txt"
   python3 "$root/dv/run_tests.py" --root "$dir" --out "$dir/test" \
-    --list "$dir/list.txt" --known /dev/null --jobs 1 --build-jobs 2 \
+    --list "$dir/list.txt" --known /dev/null --jobs "$case_jobs" --stop-on-fail \
     --timeout "$timeout" > "$dir/run.log" 2>&1 || true
-  # Killed when any named test fails; a build failure or time-out is no kill
+
+  # Killed when any named test fails; a build failure or time-out is no kill.
+  # The runs left over after a failure are stopped, and their lines are ignored.
   verdict=$(awk '$1 ~ /^(PASS|FAIL|TIMEOUT|NOBUILD)$/ { seen[$1] = 1 }
     END {
       if (seen["NOBUILD"]) print "NOBUILD"
@@ -126,13 +129,16 @@ done < "$proofs"
 # -----------------------------------------------------------------------------
 # Run the unmutated tests and every row
 # -----------------------------------------------------------------------------
-# A test that fails without a mutant would make every mutant look killed.
-declare -A baseline_of
+# A test that fails without a mutant would make every mutant look killed, so
+# every named test first runs once on the unmutated sources.
+mkdir -p "$out/baseline"
 for id in "${ids[@]}"; do
-  baseline_of[${test_of[$id]}]=base-$(tr ' ;' '-_' <<< "${test_of[$id]}" | cksum | cut -d' ' -f1)
-done
+  tr ';' '\n' <<< "${test_of[$id]}"
+done | awk 'NF { $1 = $1; print }' | sort -u > "$out/baseline/list.txt"
+python3 "$root/dv/run_tests.py" --root "$root" --out "$out/baseline/test" \
+  --list "$out/baseline/list.txt" --known /dev/null --jobs "$jobs" \
+  --timeout "$timeout" > "$out/baseline/run.log" 2>&1 || true
 
-mkdir -p "$out"
 running=0
 launch() {
   run_case "$@" &
@@ -142,9 +148,6 @@ launch() {
     running=$((running - 1))
   fi
 }
-for test in "${!baseline_of[@]}"; do
-  launch "${baseline_of[$test]}" "" "" "" "" "$test"
-done
 for id in "${ids[@]}"; do
   launch "$id" "${file_of[$id]}" "${line_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" "${test_of[$id]}"
 done
@@ -165,12 +168,13 @@ status_of() {
 }
 
 status=0
-for test in "${!baseline_of[@]}"; do
-  if [[ $(status_of "${baseline_of[$test]}") != PASS ]]; then
-    echo "mutants: test '$test' fails without a mutant, see $out/${baseline_of[$test]}"
+while read -r build test seed _; do
+  if ! awk -v key="$build $test $seed" '$1 == "PASS" && $2 " " $3 " " $4 == key { found = 1 }
+      END { exit !found }' "$out/baseline/run.log"; then
+    echo "mutants: test '$build $test $seed' fails without a mutant, see $out/baseline"
     status=1
   fi
-done
+done < "$out/baseline/list.txt"
 
 killed=0 survived=0 waived=0 proved=0 timeouts=0 unbuilt=0 gone=0
 for id in "${ids[@]}"; do
