@@ -2,14 +2,15 @@
 # Makefile : lint, elaboration, tests and mutants
 # =============================================================================
 
-SHELL        := /bin/bash
-OUT          ?= build
-JOBS         ?= $(shell nproc)
-TEST_TIMEOUT ?= 900
-LONG_TIMEOUT ?= 14400
-LONG_LIST    := dv/tests/long/list.txt
-BUILDS       := 6p 4p2
-WAIVERS      := lint/verilator_waivers.vlt
+SHELL           := /bin/bash
+OUT             ?= build
+JOBS            ?= $(shell nproc)
+TEST_TIMEOUT    ?= 900
+LONG_TIMEOUT    ?= 14400
+LONG_LIST       := dv/tests/long/list.txt
+MUTANT_BASELINE ?=
+BUILDS          := 6p 4p2
+WAIVERS         := lint/verilator_waivers.vlt
 
 # Yosys hangs in abc when TERM is unset or dumb, or TMPDIR is long.
 export TMPDIR := /tmp
@@ -25,7 +26,8 @@ endif
 ci:
 	@for target in lint elab test mutants; do \
 	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory $$target || exit 1; \
+	  $(MAKE) --no-print-directory $$target MUTANT_BASELINE=$(OUT)/test/results.txt \
+	    || exit 1; \
 	  echo "make $$target: $$((SECONDS - start)) s"; \
 	done
 
@@ -81,7 +83,8 @@ test:
 	    ! git diff --quiet -- dv/tests/cases; then \
 	  echo "test: the models no longer match the committed test inputs"; \
 	  git diff --stat -- dv/tests/cases; exit 1; fi
-	@python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	@python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --results $(OUT)/test/results.txt
 
 # Long runs outside CI
 long:
@@ -92,7 +95,8 @@ long:
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
-	@OUT=$(OUT) JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh
+	@OUT=$(OUT) JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) MUTANT_BASELINE=$(MUTANT_BASELINE) \
+	  dv/mutants/run.sh
 
 clean:
 	rm -rf $(OUT)

@@ -16,6 +16,8 @@ import time
 
 # The RTL carries no timescale, so --timescale gives it one to avoid Verilator
 # refusing a mix with testbench files that have their own.
+# The model is compiled at -O1 instead of Verilator's -Os, which cuts the C++
+# compile time of tb_top by more than half and runs just as fast.
 VERILATOR_FLAGS = [
     "--binary",
     "--timing",
@@ -24,6 +26,7 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique",
     "--x-assign", "unique",
     "--timescale", "1ns/1ps",
+    "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 TOP_BUILDS = {"6p": 1, "4p2": 2}
 TOP_INCLUDES = ["rtl/include", "dv/tb", "dv/models", "dv/checkers", "dv/tests"]
@@ -102,8 +105,9 @@ def write_durations(path, durations):
         "# " + "=" * 77,
         f"# {os.path.basename(path)} : measured build and run times, for run order",
         "# " + "=" * 77,
-        "# Written by dv/run_tests.py --record. Seconds of wall-clock time; they",
-        "# only set the order in which builds and tests start.",
+        "# Wall-clock seconds, written by dv/run_tests.py --record. They only set",
+        "# the order in which builds and tests start, so a stale entry costs time",
+        "# and never a check.",
     ]
     width = max((len(key[1]) for key in durations), default=4)
     with open(path, "w") as handle:
@@ -328,6 +332,8 @@ def main():
                         help="merge the times measured in this run into FILE")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="stop the remaining runs once one test fails")
+    parser.add_argument("--results", metavar="FILE",
+                        help="write one '<verdict> <build> <test> <seed> [plusargs]' line per test")
     args = parser.parse_args()
     args.jobs = max(1, args.jobs)
     args.build_jobs = max(1, args.build_jobs or args.jobs // 2)
@@ -360,6 +366,10 @@ def main():
     durations = read_durations(os.path.join(root, args.durations))
     results, build_errors, measured = schedule(root, out, tests, builds,
                                                durations, args)
+    if args.results:
+        with open(args.results, "w") as handle:
+            for key, verdict in sorted(results.items()):
+                handle.write(" ".join((verdict,) + key + tuple(tests[key])) + "\n")
     if args.record:
         recorded = read_durations(args.record)
         recorded.update(measured)

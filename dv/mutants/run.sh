@@ -13,6 +13,8 @@ proofs=${MUTANTS_PROOFS:-$here/proofs.txt}
 out=$(realpath -m "${OUT:-build}/mutants")
 jobs=${JOBS:-$(nproc)}
 timeout=${MUTANT_TIMEOUT:-600}
+given=${MUTANT_BASELINE:+$(realpath -m "$MUTANT_BASELINE")}
+[[ -f $given ]] || given=
 
 # Each case builds and runs with two jobs, so half as many cases run at once.
 case_jobs=$((jobs < 2 ? 1 : 2))
@@ -48,7 +50,8 @@ run_case() {
   # Several tests of one build may be named, separated by semicolons
   tr ';' '\n' <<< "$test" > "$dir/list.txt"
   python3 "$root/dv/run_tests.py" --root "$dir" --out "$dir/test" \
-    --list "$dir/list.txt" --known /dev/null --jobs "$case_jobs" --stop-on-fail \
+    --list "$dir/list.txt" --known /dev/null --jobs "$case_jobs" \
+    --build-jobs "$case_jobs" --stop-on-fail \
     --timeout "$timeout" > "$dir/run.log" 2>&1 || true
 
   # Killed when any named test fails; a build failure or time-out is no kill.
@@ -130,14 +133,25 @@ done < "$proofs"
 # Run the unmutated tests and every row
 # -----------------------------------------------------------------------------
 # A test that fails without a mutant would make every mutant look killed, so
-# every named test first runs once on the unmutated sources.
+# every named test first passes on the unmutated sources. A pass recorded in
+# the results of make test in the same CI run is taken as it stands.
 mkdir -p "$out/baseline"
 for id in "${ids[@]}"; do
   tr ';' '\n' <<< "${test_of[$id]}"
-done | awk 'NF { $1 = $1; print }' | sort -u > "$out/baseline/list.txt"
-python3 "$root/dv/run_tests.py" --root "$root" --out "$out/baseline/test" \
-  --list "$out/baseline/list.txt" --known /dev/null --jobs "$jobs" \
-  --timeout "$timeout" > "$out/baseline/run.log" 2>&1 || true
+done | awk 'NF { $1 = $1; print }' | sort -u > "$out/baseline/named.txt"
+: > "$out/baseline/list.txt"
+: > "$out/baseline/results.txt"
+while read -r test; do
+  if [[ -z $given ]] || ! grep -qxF "PASS $test" "$given"; then
+    echo "$test" >> "$out/baseline/list.txt"
+  fi
+done < "$out/baseline/named.txt"
+if [[ -s $out/baseline/list.txt ]]; then
+  python3 "$root/dv/run_tests.py" --root "$root" --out "$out/baseline/test" \
+    --list "$out/baseline/list.txt" --known /dev/null --jobs "$jobs" \
+    --results "$out/baseline/results.txt" --timeout "$timeout" \
+    > "$out/baseline/run.log" 2>&1 || true
+fi
 
 running=0
 launch() {
@@ -168,13 +182,12 @@ status_of() {
 }
 
 status=0
-while read -r build test seed _; do
-  if ! awk -v key="$build $test $seed" '$1 == "PASS" && $2 " " $3 " " $4 == key { found = 1 }
-      END { exit !found }' "$out/baseline/run.log"; then
-    echo "mutants: test '$build $test $seed' fails without a mutant, see $out/baseline"
+while read -r test; do
+  if ! grep -qxF "PASS $test" "$out/baseline/results.txt" ${given:+"$given"}; then
+    echo "mutants: test '$test' fails without a mutant, see $out/baseline"
     status=1
   fi
-done < "$out/baseline/list.txt"
+done < "$out/baseline/named.txt"
 
 killed=0 survived=0 waived=0 proved=0 timeouts=0 unbuilt=0 gone=0
 for id in "${ids[@]}"; do
