@@ -79,8 +79,9 @@ elab:
 test:
 	@python3 dv/models/comp_lfilter.py
 	@python3 dv/models/pwrest_model.py
-	@if git rev-parse --is-inside-work-tree > /dev/null 2>&1 && \
-	    ! git diff --quiet -- dv/tests/cases; then \
+	@if ! git rev-parse --is-inside-work-tree > /dev/null 2>&1; then \
+	  echo "test: no git work tree, so the test inputs cannot be compared"; exit 1; fi
+	@if ! git diff --quiet -- dv/tests/cases; then \
 	  echo "test: the models no longer match the committed test inputs"; \
 	  git diff --stat -- dv/tests/cases; exit 1; fi
 	@python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \

@@ -248,15 +248,23 @@ def schedule(root, out, tests, builds, durations, args):
     results = {}
     measured = {}
 
+    # A runner error is reported as a failed build or test, and never leaves
+    # the loop waiting for a result.
     def start(item, slots):
         def work():
             began = time.monotonic()
-            if item[0] == "build":
-                outcome = build_one(root, out, item[1], slots)
-            else:
-                key = item[1]
-                outcome = run_one(root, out, binaries[key[0]], key, tests[key],
-                                  args.timeout, stop)
+            try:
+                if item[0] == "build":
+                    outcome = build_one(root, out, item[1], slots)
+                else:
+                    key = item[1]
+                    outcome = run_one(root, out, binaries[key[0]], key, tests[key],
+                                      args.timeout, stop)
+            except Exception as error:
+                name = item[1] if item[0] == "build" else " ".join(item[1])
+                print(f"error: {name}: {error}", flush=True)
+                outcome = ((None, f"runner error: {error}") if item[0] == "build"
+                           else ("FAIL", time.monotonic() - began))
             done.put((item, slots, outcome, time.monotonic() - began))
         threading.Thread(target=work, daemon=True).start()
 
@@ -292,13 +300,12 @@ def schedule(root, out, tests, builds, durations, args):
             binaries[build] = binary
             measured[build_key(build)] = elapsed
             print(f"BUILD   {build}: ok ({elapsed:.1f} s)", flush=True)
-            for position, key in enumerate(tests):
+            for key in tests:
                 if key[0] == build:
-                    # Under --stop-on-fail the list order is kept, because the
-                    # table names its most likely catch first.
-                    priority = (-position if args.stop_on_fail
-                                else seconds(key, UNKNOWN_TEST_SECONDS))
-                    push(priority, ("test", key))
+                    # Under --stop-on-fail the shortest run goes first, so a
+                    # failure stops the rest sooner.
+                    expected = seconds(key, UNKNOWN_TEST_SECONDS)
+                    push(-expected if args.stop_on_fail else expected, ("test", key))
             continue
 
         key = item[1]

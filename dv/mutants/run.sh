@@ -33,19 +33,17 @@ run_case() {
   cp -r "$root/rtl" "$root/dv" "$dir/"
 
   # A line that moved is found again by its exact text.
-  if [[ -n $file ]]; then
-    if [[ $(sed -n "${line}p" "$dir/$file" 2> /dev/null) != "$old" ]]; then
-      matches=$(grep -nxF -- "$old" "$dir/$file" 2> /dev/null | cut -d: -f1 || true)
-      if [[ -z $matches || $(wc -l <<< "$matches") -ne 1 ]]; then
-        echo GONE > "$dir/status"
-        return
-      fi
-      line=$matches
+  if [[ $(sed -n "${line}p" "$dir/$file" 2> /dev/null) != "$old" ]]; then
+    matches=$(grep -nxF -- "$old" "$dir/$file" 2> /dev/null | cut -d: -f1 || true)
+    if [[ -z $matches || $(wc -l <<< "$matches") -ne 1 ]]; then
+      echo GONE > "$dir/status"
+      return
     fi
-    NEW=$new awk -v target="$line" 'NR == target { print ENVIRON["NEW"]; next } { print }' \
-      "$dir/$file" > "$dir/mutated.v"
-    mv "$dir/mutated.v" "$dir/$file"
+    line=$matches
   fi
+  NEW=$new awk -v target="$line" 'NR == target { print ENVIRON["NEW"]; next } { print }' \
+    "$dir/$file" > "$dir/mutated.v"
+  mv "$dir/mutated.v" "$dir/$file"
 
   # Several tests of one build may be named, separated by semicolons
   tr ';' '\n' <<< "$test" > "$dir/list.txt"
@@ -153,6 +151,24 @@ if [[ -s $out/baseline/list.txt ]]; then
     > "$out/baseline/run.log" 2>&1 || true
 fi
 
+# Rows whose testbenches take longest to build start first.
+declare -A build_seconds=()
+if [[ -f $root/dv/tests/durations.txt ]]; then
+  while read -r build test _ seconds; do
+    if [[ $test == - ]]; then
+      build_seconds[$build]=${seconds%.*}
+    fi
+  done < <(grep -v '^#' "$root/dv/tests/durations.txt")
+fi
+for id in "${ids[@]}"; do
+  cost=0
+  for build in $(tr ';' '\n' <<< "${test_of[$id]}" | awk 'NF { print $1 }' | sort -u); do
+    cost=$((cost + ${build_seconds[$build]:-0}))
+  done
+  echo "$cost $id"
+done | sort -k1,1nr -s | cut -d' ' -f2 > "$out/order.txt"
+mapfile -t order < "$out/order.txt"
+
 running=0
 launch() {
   run_case "$@" &
@@ -162,7 +178,7 @@ launch() {
     running=$((running - 1))
   fi
 }
-for id in "${ids[@]}"; do
+for id in "${order[@]}"; do
   launch "$id" "${file_of[$id]}" "${line_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" "${test_of[$id]}"
 done
 wait
