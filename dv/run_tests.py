@@ -16,8 +16,6 @@ import time
 
 # The RTL carries no timescale, so --timescale gives it one to avoid Verilator
 # refusing a mix with testbench files that have their own.
-# The model is compiled at -O1 instead of Verilator's -Os, which cuts the C++
-# compile time of tb_top by more than half and runs just as fast.
 VERILATOR_FLAGS = [
     "--binary",
     "--timing",
@@ -26,7 +24,6 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique",
     "--x-assign", "unique",
     "--timescale", "1ns/1ps",
-    "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 TOP_BUILDS = {"6p": 1, "4p2": 2}
 TOP_INCLUDES = ["rtl/include", "dv/tb", "dv/models", "dv/checkers", "dv/tests"]
