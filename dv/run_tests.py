@@ -4,11 +4,13 @@
 # =============================================================================
 
 import argparse
+import filecmp
 import glob
 import heapq
 import os
 import queue
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -16,14 +18,20 @@ import time
 
 # The RTL carries no timescale, so --timescale gives it one to avoid Verilator
 # refusing a mix with testbench files that have their own.
+# Verilator is not asked to build (--binary less --build), so that objects of
+# an earlier build can be put in place before make runs. Output grouping is
+# off because it follows the job count and would rename the files.
 VERILATOR_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--timing",
     "--assert",
     "-O2",
     "--x-initial", "unique",
     "--x-assign", "unique",
     "--timescale", "1ns/1ps",
+    "--output-groups", "0",
 ]
 TOP_BUILDS = {"6p": 1, "4p2": 2}
 TOP_INCLUDES = ["rtl/include", "dv/tb", "dv/models", "dv/checkers", "dv/tests"]
@@ -157,12 +165,80 @@ def build_command(root, build, obj_dir, jobs):
     return command, f"tb_{unit}"
 
 
-def build_one(root, out, build, jobs):
+# The archive rule of verilated.mk lists its members through $(shell), which
+# runs even under make -n, so the list it leaves behind is removed.
+def make_commands(obj_dir, makefile):
+    dry = subprocess.run(["make", "-n", "-B", "-C", obj_dir, "-f", makefile],
+                         capture_output=True, text=True,
+                         stdin=subprocess.DEVNULL).stdout
+    for name in glob.glob(os.path.join(obj_dir, "*.verilator_deplist.tmp")):
+        os.remove(name)
+    commands = {}
+    for line in dry.splitlines():
+        words = line.split()
+        if "-o" in words[:-1]:
+            target = words[words.index("-o") + 1]
+        elif "-c" in words and words[-1].endswith(".cpp"):
+            target = os.path.basename(words[-1])[:-len(".cpp")] + ".o"
+        else:
+            continue
+        if target.endswith((".o", ".gch")):
+            commands[target] = " ".join(words)
+    return commands
+
+
+def read_depends(path):
+    try:
+        with open(path) as handle:
+            text = handle.read().replace("\\\n", " ")
+    except OSError:
+        return []
+    return text.partition(":")[2].split()
+
+
+def same_file(first, second):
+    return (os.path.isfile(first) and os.path.isfile(second)
+            and filecmp.cmp(first, second, shallow=False))
+
+
+# An object of an earlier build of the same testbench is copied in when its
+# compile command, its source and every header it read are unchanged, so make
+# skips it and a mutant recompiles only the files its change reached. Headers
+# read through a precompiled header are listed only in that header's own
+# dependencies, so an object that uses one is copied only after it.
+def reuse_objects(obj_dir, previous, makefile):
+    if not os.path.isdir(previous) or os.path.samefile(obj_dir, previous):
+        return 0
+    old = make_commands(previous, makefile)
+    new = make_commands(obj_dir, makefile)
+    reused = set()
+    for target in sorted(new, key=lambda name: not name.endswith(".gch")):
+        depend_file = re.sub(r"\.(o|gch)$", ".d", target)
+        depends = read_depends(os.path.join(previous, depend_file))
+        words = new[target].split()
+        headers = [words[index + 1] + ".gch" for index, word in enumerate(words[:-1])
+                   if word == "-include"]
+        if (old.get(target) != new[target] or not depends
+                or not os.path.isfile(os.path.join(previous, target))
+                or not all(header in reused for header in headers)):
+            continue
+        if all(os.path.isfile(name) if os.path.isabs(name)
+               else same_file(os.path.join(previous, name), os.path.join(obj_dir, name))
+               for name in depends):
+            shutil.copyfile(os.path.join(previous, target), os.path.join(obj_dir, target))
+            shutil.copyfile(os.path.join(previous, depend_file),
+                            os.path.join(obj_dir, depend_file))
+            reused.add(target)
+    return len(reused)
+
+
+def build_one(root, out, build, jobs, reuse):
     if build not in TOP_BUILDS and not build.startswith("unit-"):
         return None, f"unknown build '{build}'"
     obj_dir = os.path.abspath(os.path.join(out, "obj", build))
     os.makedirs(obj_dir, exist_ok=True)
     command, top = build_command(root, build, obj_dir, jobs)
+    makefile = f"V{top}.mk"
     log = os.path.join(out, f"{build}.build.log")
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n\n")
@@ -170,6 +246,16 @@ def build_one(root, out, build, jobs):
         status = subprocess.run(command, cwd=root, stdout=handle,
                                 stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL).returncode
+        if status == 0:
+            for folder in reuse:
+                reused = reuse_objects(obj_dir, os.path.join(folder, build), makefile)
+                if reused:
+                    handle.write(f"\n{reused} objects taken from {folder}/{build}\n\n")
+                    break
+            handle.flush()
+            status = subprocess.run(["make", "-C", obj_dir, "-f", makefile, "-j", str(jobs)],
+                                    stdout=handle, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL).returncode
     if status != 0:
         return None, f"build failed, see {log}"
     return os.path.join(obj_dir, f"V{top}"), None
@@ -252,7 +338,7 @@ def schedule(root, out, tests, builds, durations, args):
             began = time.monotonic()
             try:
                 if item[0] == "build":
-                    outcome = build_one(root, out, item[1], slots)
+                    outcome = build_one(root, out, item[1], slots, args.reuse)
                 else:
                     key = item[1]
                     outcome = run_one(root, out, binaries[key[0]], key, tests[key],
@@ -336,11 +422,14 @@ def main():
                         help="merge the times measured in this run into FILE")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="stop the remaining runs once one test fails")
+    parser.add_argument("--reuse", metavar="DIR", action="append", default=[],
+                        help="obj folder of an earlier run whose unchanged objects are copied in")
     parser.add_argument("--results", metavar="FILE",
                         help="write one '<verdict> <build> <test> <seed> [plusargs]' line per test")
     args = parser.parse_args()
     args.jobs = max(1, args.jobs)
     args.build_jobs = max(1, args.build_jobs or args.jobs // 2)
+    args.reuse = [os.path.abspath(folder) for folder in args.reuse]
 
     root = os.path.abspath(args.root)
     out = os.path.abspath(args.out)

@@ -49,7 +49,7 @@ run_case() {
   tr ';' '\n' <<< "$test" > "$dir/list.txt"
   python3 "$root/dv/run_tests.py" --root "$dir" --out "$dir/test" \
     --list "$dir/list.txt" --known /dev/null --jobs "$case_jobs" \
-    --build-jobs "$case_jobs" --stop-on-fail \
+    --build-jobs "$case_jobs" --stop-on-fail "${reuse[@]}" \
     --timeout "$timeout" > "$dir/run.log" 2>&1 || true
 
   # Killed when any named test fails; a build failure or time-out is no kill.
@@ -149,6 +149,13 @@ if [[ -s $out/baseline/list.txt ]]; then
     --list "$out/baseline/list.txt" --known /dev/null --jobs "$jobs" \
     --results "$out/baseline/results.txt" --timeout "$timeout" \
     > "$out/baseline/run.log" 2>&1 || true
+fi
+
+# Objects of the unmutated builds that the mutant left unchanged are reused.
+# The results file of make test sits beside its obj folder.
+reuse=(--reuse "$out/baseline/test/obj")
+if [[ -n $given ]]; then
+  reuse+=(--reuse "$(dirname "$given")/obj")
 fi
 
 # Rows whose testbenches take longest to build start first.
