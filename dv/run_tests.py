@@ -166,13 +166,17 @@ def build_command(root, build, obj_dir, jobs):
 
 
 # The archive rule of verilated.mk lists its members through $(shell), which
-# runs even under make -n, so the list it leaves behind is removed.
-def make_commands(obj_dir, makefile):
-    dry = subprocess.run(["make", "-n", "-B", "-C", obj_dir, "-f", makefile],
+# runs even under make -n. A dry run of the whole build is therefore made only
+# in a new folder, and the list it leaves there is removed. An earlier build,
+# which other runs may read at the same time, is asked for named objects only.
+def make_commands(obj_dir, makefile, targets=None):
+    dry = subprocess.run(["make", "-n", "-B", "-k", "-C", obj_dir, "-f", makefile]
+                         + (targets or []),
                          capture_output=True, text=True,
                          stdin=subprocess.DEVNULL).stdout
-    for name in glob.glob(os.path.join(obj_dir, "*.verilator_deplist.tmp")):
-        os.remove(name)
+    if targets is None:
+        for name in glob.glob(os.path.join(obj_dir, "*.verilator_deplist.tmp")):
+            os.remove(name)
     commands = {}
     for line in dry.splitlines():
         words = line.split()
@@ -209,8 +213,8 @@ def same_file(first, second):
 def reuse_objects(obj_dir, previous, makefile):
     if not os.path.isdir(previous) or os.path.samefile(obj_dir, previous):
         return 0
-    old = make_commands(previous, makefile)
     new = make_commands(obj_dir, makefile)
+    old = make_commands(previous, makefile, sorted(new))
     reused = set()
     for target in sorted(new, key=lambda name: not name.endswith(".gch")):
         depend_file = re.sub(r"\.(o|gch)$", ".d", target)
