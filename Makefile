@@ -2,12 +2,15 @@
 # Makefile : lint, elaboration, tests and mutants
 # =============================================================================
 
-SHELL        := /bin/bash
-OUT          ?= build
-JOBS         ?= $(shell nproc)
-TEST_TIMEOUT ?= 900
-BUILDS       := 6p 4p2
-WAIVERS      := lint/verilator_waivers.vlt
+SHELL           := /bin/bash
+OUT             ?= build
+JOBS            ?= $(shell nproc)
+TEST_TIMEOUT    ?= 900
+LONG_TIMEOUT    ?= 14400
+LONG_LIST       := dv/tests/long/list.txt
+MUTANT_BASELINE ?=
+BUILDS          := 6p 4p2
+WAIVERS         := lint/verilator_waivers.vlt
 
 # Yosys hangs in abc when TERM is unset or dumb, or TMPDIR is long.
 export TMPDIR := /tmp
@@ -15,7 +18,7 @@ ifeq ($(filter-out dumb,$(TERM)),)
 export TERM  := xterm
 endif
 
-.PHONY: ci lint elab test mutants clean
+.PHONY: ci lint elab test long mutants clean
 
 # -----------------------------------------------------------------------------
 # CI, in order, stopping at the first failure
@@ -23,7 +26,8 @@ endif
 ci:
 	@for target in lint elab test mutants; do \
 	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory $$target || exit 1; \
+	  $(MAKE) --no-print-directory $$target MUTANT_BASELINE=$(OUT)/test/results.txt \
+	    || exit 1; \
 	  echo "make $$target: $$((SECONDS - start)) s"; \
 	done
 
@@ -75,14 +79,25 @@ elab:
 test:
 	@python3 dv/models/comp_lfilter.py
 	@python3 dv/models/pwrest_model.py
-	@if git rev-parse --is-inside-work-tree > /dev/null 2>&1 && \
-	    ! git diff --quiet -- dv/tests/cases; then \
+	@if ! git rev-parse --is-inside-work-tree > /dev/null 2>&1; then \
+	  echo "test: no git work tree, so the test inputs cannot be compared"; exit 1; fi
+	@if ! git diff --quiet -- dv/tests/cases; then \
 	  echo "test: the models no longer match the committed test inputs"; \
 	  git diff --stat -- dv/tests/cases; exit 1; fi
-	@python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	@python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --results $(OUT)/test/results.txt
 
+# Long runs outside CI
+long:
+	@python3 dv/run_tests.py --out $(OUT)/long --jobs $(JOBS) --timeout $(LONG_TIMEOUT) \
+	  --list $(LONG_LIST)
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
 mutants:
-	@OUT=$(OUT) JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh
+	@OUT=$(OUT) JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) MUTANT_BASELINE=$(MUTANT_BASELINE) \
+	  dv/mutants/run.sh
 
 clean:
 	rm -rf $(OUT)

@@ -13,9 +13,12 @@ proofs=${MUTANTS_PROOFS:-$here/proofs.txt}
 out=$(realpath -m "${OUT:-build}/mutants")
 jobs=${JOBS:-$(nproc)}
 timeout=${MUTANT_TIMEOUT:-600}
+given=${MUTANT_BASELINE:+$(realpath -m "$MUTANT_BASELINE")}
+[[ -f $given ]] || given=
 
-# Each case builds with two jobs, so half as many cases run at once.
-parallel=$((jobs / 2 > 0 ? jobs / 2 : 1))
+# Each case builds and runs with two jobs, so half as many cases run at once.
+case_jobs=$((jobs < 2 ? 1 : 2))
+parallel=$((jobs / case_jobs))
 
 # -----------------------------------------------------------------------------
 # One case: copy, apply, build and run
@@ -30,26 +33,27 @@ run_case() {
   cp -r "$root/rtl" "$root/dv" "$dir/"
 
   # A line that moved is found again by its exact text.
-  if [[ -n $file ]]; then
-    if [[ $(sed -n "${line}p" "$dir/$file" 2> /dev/null) != "$old" ]]; then
-      matches=$(grep -nxF -- "$old" "$dir/$file" 2> /dev/null | cut -d: -f1 || true)
-      if [[ -z $matches || $(wc -l <<< "$matches") -ne 1 ]]; then
-        echo GONE > "$dir/status"
-        return
-      fi
-      line=$matches
+  if [[ $(sed -n "${line}p" "$dir/$file" 2> /dev/null) != "$old" ]]; then
+    matches=$(grep -nxF -- "$old" "$dir/$file" 2> /dev/null | cut -d: -f1 || true)
+    if [[ -z $matches || $(wc -l <<< "$matches") -ne 1 ]]; then
+      echo GONE > "$dir/status"
+      return
     fi
-    NEW=$new awk -v target="$line" 'NR == target { print ENVIRON["NEW"]; next } { print }' \
-      "$dir/$file" > "$dir/mutated.v"
-    mv "$dir/mutated.v" "$dir/$file"
+    line=$matches
   fi
+  NEW=$new awk -v target="$line" 'NR == target { print ENVIRON["NEW"]; next } { print }' \
+    "$dir/$file" > "$dir/mutated.v"
+  mv "$dir/mutated.v" "$dir/$file"
 
   # Several tests of one build may be named, separated by semicolons
   tr ';' '\n' <<< "$test" > "$dir/list.txt"
   python3 "$root/dv/run_tests.py" --root "$dir" --out "$dir/test" \
-    --list "$dir/list.txt" --known /dev/null --jobs 1 --build-jobs 2 \
+    --list "$dir/list.txt" --known /dev/null --jobs "$case_jobs" \
+    --build-jobs "$case_jobs" --stop-on-fail "${reuse[@]}" \
     --timeout "$timeout" > "$dir/run.log" 2>&1 || true
-  # Killed when any named test fails; a build failure or time-out is no kill
+
+  # Killed when any named test fails; a build failure or time-out is no kill.
+  # The runs left over after a failure are stopped, and their lines are ignored.
   verdict=$(awk '$1 ~ /^(PASS|FAIL|TIMEOUT|NOBUILD)$/ { seen[$1] = 1 }
     END {
       if (seen["NOBUILD"]) print "NOBUILD"
@@ -126,13 +130,52 @@ done < "$proofs"
 # -----------------------------------------------------------------------------
 # Run the unmutated tests and every row
 # -----------------------------------------------------------------------------
-# A test that fails without a mutant would make every mutant look killed.
-declare -A baseline_of
+# A test that fails without a mutant would make every mutant look killed, so
+# every named test first passes on the unmutated sources. A pass recorded in
+# the results of make test in the same CI run is taken as it stands.
+mkdir -p "$out/baseline"
 for id in "${ids[@]}"; do
-  baseline_of[${test_of[$id]}]=base-$(tr ' ;' '-_' <<< "${test_of[$id]}" | cksum | cut -d' ' -f1)
-done
+  tr ';' '\n' <<< "${test_of[$id]}"
+done | awk 'NF { $1 = $1; print }' | sort -u > "$out/baseline/named.txt"
+: > "$out/baseline/list.txt"
+: > "$out/baseline/results.txt"
+while read -r test; do
+  if [[ -z $given ]] || ! grep -qxF "PASS $test" "$given"; then
+    echo "$test" >> "$out/baseline/list.txt"
+  fi
+done < "$out/baseline/named.txt"
+if [[ -s $out/baseline/list.txt ]]; then
+  python3 "$root/dv/run_tests.py" --root "$root" --out "$out/baseline/test" \
+    --list "$out/baseline/list.txt" --known /dev/null --jobs "$jobs" \
+    --results "$out/baseline/results.txt" --timeout "$timeout" \
+    > "$out/baseline/run.log" 2>&1 || true
+fi
 
-mkdir -p "$out"
+# Objects of the unmutated builds that the mutant left unchanged are reused.
+# The results file of make test sits beside its obj folder.
+reuse=(--reuse "$out/baseline/test/obj")
+if [[ -n $given ]]; then
+  reuse+=(--reuse "$(dirname "$given")/obj")
+fi
+
+# Rows whose testbenches take longest to build start first.
+declare -A build_seconds=()
+if [[ -f $root/dv/tests/durations.txt ]]; then
+  while read -r build test _ seconds; do
+    if [[ $test == - ]]; then
+      build_seconds[$build]=${seconds%.*}
+    fi
+  done < <(grep -v '^#' "$root/dv/tests/durations.txt")
+fi
+for id in "${ids[@]}"; do
+  cost=0
+  for build in $(tr ';' '\n' <<< "${test_of[$id]}" | awk 'NF { print $1 }' | sort -u); do
+    cost=$((cost + ${build_seconds[$build]:-0}))
+  done
+  echo "$cost $id"
+done | sort -k1,1nr -s | cut -d' ' -f2 > "$out/order.txt"
+mapfile -t order < "$out/order.txt"
+
 running=0
 launch() {
   run_case "$@" &
@@ -142,10 +185,7 @@ launch() {
     running=$((running - 1))
   fi
 }
-for test in "${!baseline_of[@]}"; do
-  launch "${baseline_of[$test]}" "" "" "" "" "$test"
-done
-for id in "${ids[@]}"; do
+for id in "${order[@]}"; do
   launch "$id" "${file_of[$id]}" "${line_of[$id]}" "${old_of[$id]}" "${new_of[$id]}" "${test_of[$id]}"
 done
 wait
@@ -165,12 +205,12 @@ status_of() {
 }
 
 status=0
-for test in "${!baseline_of[@]}"; do
-  if [[ $(status_of "${baseline_of[$test]}") != PASS ]]; then
-    echo "mutants: test '$test' fails without a mutant, see $out/${baseline_of[$test]}"
+while read -r test; do
+  if ! grep -qxF "PASS $test" "$out/baseline/results.txt" ${given:+"$given"}; then
+    echo "mutants: test '$test' fails without a mutant, see $out/baseline"
     status=1
   fi
-done
+done < "$out/baseline/named.txt"
 
 killed=0 survived=0 waived=0 proved=0 timeouts=0 unbuilt=0 gone=0
 for id in "${ids[@]}"; do
