@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration, tests and mutants
+# Makefile : lint, elaboration, tests, mutants and synthesis
 # =============================================================================
 
 SHELL        := /bin/bash
@@ -15,7 +15,7 @@ ifeq ($(filter-out dumb,$(TERM)),)
 export TERM  := xterm
 endif
 
-.PHONY: ci lint elab test mutants clean
+.PHONY: ci lint elab test mutants synth clean
 
 # -----------------------------------------------------------------------------
 # CI, in order, stopping at the first failure
@@ -83,6 +83,37 @@ test:
 
 mutants:
 	@OUT=$(OUT) JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# Synthesis and slow-corner timing
+# -----------------------------------------------------------------------------
+# The OpenROAD flow runs in $(OUT)/synth/<build>, outside the source tree.
+SYNTH_CORES ?= 4
+SYNTH_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(SYNTH_CORES)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	for build in $(BUILDS); do \
+	  dir=$(OUT)/synth/$$build; mkdir -p $$dir; rm -f $$dir/verdict.txt; \
+	  results=$$dir/results/asap7/bvr_vrc_$$build/base; \
+	  if ! (cd $$dir && $(SYNTH_FLOW) BUILD=$$build synth) > $$dir/flow.log 2>&1; then \
+	    echo "synth $$build: FAIL, flow stopped, see $$dir/flow.log"; \
+	    status=1; continue; \
+	  fi; \
+	  libs=$$(cd $$dir && $(SYNTH_FLOW) BUILD=$$build print-LIB_FILES | \
+	          sed -n 's/^LIB_FILES: //p'); \
+	  BVR_BUILD=$$build BVR_TOP=bvr_vrc_$$build BVR_LIBS="$$libs" \
+	  BVR_NETLIST=$$results/1_2_yosys.v BVR_SDC=$(CURDIR)/syn/constraints.sdc \
+	  BVR_REPORT=$$dir/timing.txt BVR_VERDICT=$$dir/verdict.txt \
+	    sta -no_init -no_splash -exit syn/sta.tcl > $$dir/sta.log 2>&1; \
+	  if [ -s $$dir/verdict.txt ]; then \
+	    cat $$dir/verdict.txt; grep -q ': PASS$$' $$dir/verdict.txt || status=1; \
+	  else \
+	    echo "synth $$build: FAIL, no timing figures, see $$dir/sta.log"; status=1; \
+	  fi; \
+	done; exit $$status
 
 clean:
 	rm -rf $(OUT)
