@@ -36,8 +36,9 @@ set wns   [worst_slack -max]
 set tns   [total_negative_slack -max]
 set whs   [worst_slack -min]
 
-set clocked   [llength [all_registers -clock clk -edge_triggered -cells]]
-set unclocked [expr {$flops - $clocked}]
+# Ports without delays, flops without a clock, loops and untimed endpoints
+set checked [check_setup -verbose -no_input_delay -no_output_delay \
+    -unconstrained_endpoints -no_clock -loops]
 
 # -----------------------------------------------------------------------------
 # Worst paths
@@ -113,8 +114,8 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
 # -----------------------------------------------------------------------------
 # Verdict
 # -----------------------------------------------------------------------------
-if {$unclocked > 0} {
-  set state "FAIL, $unclocked flops without a clock"
+if {!$checked} {
+  set state "FAIL, constraints incomplete"
 } elseif {$wns < 0} {
   set state "FAIL, negative slack"
 } else {
