@@ -46,9 +46,8 @@ set_input_delay  -clock clk -max 0 $async_inputs
 set_input_delay  -clock clk -min 0 $async_inputs
 set_false_path -hold -from $async_inputs
 
-# rst_n clears the flops of bvr_reset_sync and every other flop follows their
-# output, so rst_n itself has no timed path. Release is retimed by those two
-# flops, which makes the arrival of rst_n unrelated to clk.
+# rst_n reaches only the clear pins of bvr_reset_sync, which retimes its
+# release to clk, so its arrival is unrelated to clk and it is not timed.
 set_input_delay  -clock clk -max 0 $reset_input
 set_input_delay  -clock clk -min 0 $reset_input
 set_false_path -from $reset_input
