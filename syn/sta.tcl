@@ -95,8 +95,9 @@ set output_rows   [worst_rows -to [all_outputs]]
 
 set header [format "%-9s %-6s  %-64s  %s" "slack_ps" "depth" "startpoint" "endpoint"]
 set handle [open $report w]
-puts $handle [format "build %s at WC: cells %d, flops %d, WNS %.1f ps, TNS %.1f ps,\
-    worst hold %.1f ps" $build $cells $flops $wns $tns $whs]
+puts $handle [format "build %s at WC, ideal clock, no wire parasitics" $build]
+puts $handle [format "cells %d, flops %d, WNS %.1f ps, TNS %.1f ps, worst hold %.1f ps" \
+    $cells $flops $wns $tns $whs]
 foreach {title rows} [list "register to register" $register_rows \
     "from inputs" $input_rows "to outputs" $output_rows] {
   puts $handle ""
