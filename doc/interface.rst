@@ -335,7 +335,8 @@ enters the history, which is the anti-windup. The rail's duty command is
 the duty. Software must keep ``UMIN <= UMAX``.
 
 While a rail is not running, its history is held at zero and its duty command
-is zero, and samples of that rail still in the pipeline are dropped.
+is zero, and samples of that rail still in the pipeline are dropped. A rail
+that starts with a preset begins from the history of section 6.4.
 
 6.2 Timing
 ----------
@@ -365,6 +366,22 @@ The reset bank regulates the six-phase rail at 0.8 V. Its design script
 (``dv/models/comp_design.py``, run by hand and not by any make target) gives a
 crossover near 175 kHz and a phase margin near 52 degrees on an averaged plant
 model.
+
+6.4 Preset
+----------
+
+A rail starts running together with its preset strobe and duty from the
+sequencer (section 8.3). In that cycle the duty is clamped to ``[UMIN, UMAX]``,
+lower bound first, giving ``U0 = duty * 256``. The history becomes
+``u[n-1] = u[n-2] = u[n-3] = U0`` and ``e[n-1] = e[n-2] = 0``, and the pending
+partial sum becomes ``U0 * 2^SHIFT`` with ``SHIFT`` of the live bank. The first
+update is therefore ``u = clamp((B0 e[n] + U0 * 2^SHIFT) >>> SHIFT)``, and the
+updates after it follow section 6.1. For a bank with an integrator
+(``A1 + A2 + A3 = 2^SHIFT``) this is the filter's steady state at zero error.
+The duty command holds the clamped preset from the next cycle, with no duty
+valid pulse. A sample that reaches the compensator in the preset cycle is
+applied after the preset. The partial sum is 42 bits wide, so ``SHIFT`` must
+not exceed 19 when a preset is used.
 
 7. Balance and Protection
 =========================
@@ -428,24 +445,71 @@ all-off unless OV is its only cause, in which case it is crowbarred.
 8. Sequencer
 ============
 
+8.1 Rail states
+---------------
+
 Each rail has the states OFF, SOFT_START, REGULATE and FAULT. A rail is enabled
 when its pin and its ``CTRL.RAIL_EN`` bit are both high. Enabling an idle rail
-starts soft start, in which the set-point code rises by 1 mV every ``SLEW``
-periods to ``TARGET`` with all of the rail's phases switching (``SLEW`` = 0 acts
-as 1). The code starts at the output voltage, read from the last error sample
-taken while the rail was off (the DAC code is then 0, so the error code is the
-output in 2 mV steps, and a negative reading starts at 0). A charged output is
-therefore not pulled down, and the compensator starts near zero error. After a
-fault has been cleared the rail stays in OFF for 16 periods before it may
-restart, because an OV crowbar leaves the output filter ringing with large
-inductor currents, and with every gate off the body diodes end that within a
-few periods. Soft start runs at reduced error gain (section 5.2),
-and the step to full gain kicks the derivative term by the error at that
-moment. The rail therefore enters REGULATE once the code has reached the target
-and the latest error code is within one code of zero, or after 255 periods at
-the target. In REGULATE the code follows later changes of ``TARGET`` at the
-same slew. Disabling a rail returns it to OFF with a code of
-0, and its phases stop at their next starts.
+starts soft start, in which the set-point code moves by 1 mV every ``SLEW``
+periods towards ``TARGET`` with all of the rail's phases switching (``SLEW`` = 0
+acts as 1). Soft start begins at the output voltage (section 8.2), so an output
+charged above the target is brought down to it at the same slew. After a fault
+has been cleared the rail stays in OFF for 16 periods before it may restart,
+because an OV crowbar leaves the output filter ringing with large inductor
+currents, and with every gate off the body diodes end that within a few
+periods. Soft start runs at reduced error gain (section 5.2), and the step to
+full gain kicks the derivative term by the error at that moment. The rail
+therefore enters REGULATE once the code has reached the target and the latest
+error code is within one code of zero, or after 255 periods at the target. In
+REGULATE the code follows later changes of ``TARGET`` at the same slew.
+Disabling a rail returns it to OFF, and its phases stop at their next starts.
+
+8.2 Set point while stopped
+---------------------------
+
+The output can still be charged when a rail starts. A 1.5 mF output at light
+load holds most of its voltage for milliseconds after a fault. While a rail is
+in OFF, and in FAULT while it is all-off, every checked error sample ``e`` (2 mV
+codes) moves the rail's code to ``clamp(code + 2 e, 0, 1023)`` in the next
+cycle. The code therefore follows the output up to the DAC's full scale of
+1023 mV. A crowbarred rail holds its code. The error window is only 256 mV
+wide, so a full-scale code (127 or -128) moves the code by 254 or 256 mV
+without showing where the output is.
+
+A rail in OFF moves to SOFT_START only when all of the following hold:
+
+- the rail is enabled and the 16-period hold after a fault has passed;
+- an error sample has been taken while stopped since reset, and the latest one
+  was below full scale;
+- an input-voltage sample has been taken since reset;
+- the code, the input-voltage reciprocal and ``DT_LH`` (section 8.3) have held
+  their values for at least 5 cycles, the current one included.
+
+The error converter must answer, and the set-point DAC settle, before the next
+error request, so that every sample reflects the code set by the one before.
+
+8.3 Compensator preset
+----------------------
+
+In the first cycle of SOFT_START the sequencer pulses the rail's preset strobe
+with the duty for the starting code. The duty is formed without a divide from
+the latest input-voltage sample ``v`` (2 mV codes). With ``L`` the position of
+the leading one of ``v`` and ``i`` the seven bits below it, the table entry is
+``R_i = round(2^27 / (2048 + 16 i + 8))`` and the preset is
+
+``D = min((5 * code * R_i) >> (6 + L), 16383)``
+
+with ``D = 16383`` for ``v = 0``. ``D`` approximates ``code * 5120 / v``, the
+duty of a lossless buck in ticks, within 0.4 % plus 2 ticks. The preset is
+``max(D - DT_LH, 0)``, with ``DT_LH`` the live value of the rail's first phase
+(phase 0, or phase 4 for rail B). A charged output is usually started at light
+load, where the inductor current is negative when the low side turns off, so
+the high-side body diode holds the switch node high through DEAD_LH. A start at
+heavy load therefore begins up to ``DT_LH`` ticks low. The compensator takes the
+preset as described in section 6.4.
+
+8.4 Active phase count
+----------------------
 
 The active count ``N`` changes only at period boundaries. It is 0 in OFF and
 FAULT and ``N_full`` in SOFT_START. In REGULATE a nonzero ``FORCE_N`` forces it

@@ -10,6 +10,8 @@ module bvr_comp #(
     input  wire [   RAILS-1:0] bvr_fe_err_vld_i,
     input  wire [RAILS*16-1:0] bvr_fe_err_i,
     input  wire [   RAILS-1:0] bvr_seq_run_i,
+    input  wire [   RAILS-1:0] bvr_seq_preset_i,
+    input  wire [RAILS*14-1:0] bvr_seq_preset_duty_i,
     input  wire [RAILS*96-1:0] bvr_regs_coef_i,
     input  wire [ RAILS*5-1:0] bvr_regs_shift_i,
     input  wire [   RAILS-1:0] bvr_regs_commit_i,
@@ -283,6 +285,7 @@ module bvr_comp #(
       wire                         u_here = u_wr & (sh_rail_q == g);
       wire                         part_here = part_wr & (prod_rail == g);
       wire                         pend_set = fast_req[g] & ~fast_grant[g];
+      wire                         preset_here = bvr_seq_preset_i[g];
 
       reg signed [ BVR_ERRS_W-1:0] err_d1_q;
       reg signed [ BVR_ERRS_W-1:0] err_d2_q;
@@ -298,6 +301,17 @@ module bvr_comp #(
       reg        [     BANK_W-1:0] coef_q;
       reg        [BVR_SHIFT_W-1:0] shift_q;
       reg                          done_q;
+
+      // Preset at the start of running
+      wire       [ BVR_DUTY_W-1:0] preset_raw = bvr_seq_preset_duty_i[g*BVR_DUTY_W+:BVR_DUTY_W];
+      wire       [ BVR_DUTY_W-1:0] preset_duty = (preset_raw < bvr_regs_umin_i) ? bvr_regs_umin_i :
+                                                 (preset_raw > bvr_regs_umax_i) ? bvr_regs_umax_i :
+                                                 preset_raw;
+      wire signed [   BVR_U_W-1:0] preset_u = {
+        {(BVR_U_W - BVR_DUTY_W - BVR_U_FRAC) {1'b0}}, preset_duty, {BVR_U_FRAC{1'b0}}
+      };
+      wire signed [     ACC_W-1:0] preset_partial =
+          {{(ACC_W - BVR_U_W) {1'b0}}, preset_u} << shift_q;
 
       // History and duty
       always @(posedge clk or negedge rst_n) begin
@@ -333,7 +347,12 @@ module bvr_comp #(
           pend_q <= pend_set;
           if (!pend_q) pend_err_q <= bvr_fe_err_i[g*BVR_ERRS_W+:BVR_ERRS_W];
 
-          if (u_here) begin
+          if (preset_here) begin
+            u_d1_q <= preset_u;
+            u_d2_q <= preset_u;
+            u_d3_q <= preset_u;
+            duty_q <= preset_duty;
+          end else if (u_here) begin
             u_d1_q <= u_new;
             u_d2_q <= u_d1_q;
             u_d3_q <= u_d2_q;
@@ -341,7 +360,8 @@ module bvr_comp #(
           end
           duty_vld_q <= u_here;
 
-          if (part_here) partial_q <= acc_next;
+          if (preset_here) partial_q <= preset_partial;
+          else if (part_here) partial_q <= acc_next;
 
           if (duty_vld_q) job_ready_q <= 1'b1;
           else if (job_take[g]) job_ready_q <= 1'b0;

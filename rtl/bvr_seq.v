@@ -32,6 +32,12 @@ module bvr_seq #(
     input wire [        15:0] bvr_regs_err_frozen_i,
     input wire [   RAILS-1:0] bvr_opt_shoot_fault_i,
     input wire                bvr_dpwm_period_i,
+    input wire                bvr_fe_vi_vld_i,
+    input wire [        11:0] bvr_fe_vin_i,
+    // Only DT_LH of the first phase of each rail is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [        47:0] bvr_opt_dt_lh_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Outputs
     output wire [ RAILS*2-1:0] bvr_seq_state_o,
@@ -42,13 +48,77 @@ module bvr_seq #(
     output wire [   RAILS-1:0] bvr_seq_all_off_o,
     output wire [   RAILS-1:0] bvr_seq_crowbar_o,
     output wire [ RAILS*8-1:0] bvr_seq_fault_o,
-    output wire [   RAILS-1:0] bvr_seq_fault_evt_o
+    output wire [   RAILS-1:0] bvr_seq_fault_evt_o,
+    output wire [   RAILS-1:0] bvr_seq_preset_o,
+    output wire [RAILS*14-1:0] bvr_seq_preset_duty_o
 );
 
   // Shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "bvr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "bvr_recip.vh"
+
+  // ---------------------------------------------------------------------------
+  // Input-voltage reciprocal
+  // ---------------------------------------------------------------------------
+  // 1 / vin_code = recip * 2^-(16 + lead), with lead the leading-one position
+  // and recip from the table over the next seven bits. The rails multiply by
+  // 5 vset and shift right by 6 + lead. A zero sample gives the largest
+  // reciprocal and no shift, so the preset saturates. The reciprocal is
+  // valid once the first input sample since reset has passed the pipeline.
+  localparam integer LEAD_W = 4;
+  localparam integer SHIFT_BASE = 6;
+  localparam [LEAD_W-1:0] LEAD_MAX = 4'd11;
+
+  reg [BVR_VIN_W-1:0] vin_q;
+  // The leading one and the bits below the table index are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [BVR_VIN_W-1:0] mantissa;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LEAD_W-1:0] lead;
+  reg [BVR_RECIP_INDEX_W-1:0] index_q;
+  reg [LEAD_W-1:0] lead_q;
+  reg vin_zero_q;
+  reg [BVR_RECIP_W-1:0] recip_q;
+  reg [4:0] recip_shift_q;
+  reg [2:0] recip_seen_q;
+  integer b;
+
+  always @(*) begin
+    lead = {LEAD_W{1'b0}};
+    for (b = 0; b < BVR_VIN_W; b = b + 1) begin
+      if (vin_q[b]) lead = b[LEAD_W-1:0];
+    end
+    mantissa = vin_q << (LEAD_MAX - lead);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vin_q         <= {BVR_VIN_W{1'b0}};
+      index_q       <= {BVR_RECIP_INDEX_W{1'b0}};
+      lead_q        <= {LEAD_W{1'b0}};
+      vin_zero_q    <= 1'b1;
+      recip_q       <= {BVR_RECIP_W{1'b1}};
+      recip_shift_q <= 5'd0;
+      recip_seen_q  <= 3'd0;
+    end else begin
+      if (bvr_fe_vi_vld_i) vin_q <= bvr_fe_vin_i;
+      recip_seen_q <= {recip_seen_q[1:0], recip_seen_q[0] | bvr_fe_vi_vld_i};
+
+      index_q    <= mantissa[BVR_VIN_W-2-:BVR_RECIP_INDEX_W];
+      lead_q     <= lead;
+      vin_zero_q <= (vin_q == {BVR_VIN_W{1'b0}});
+
+      if (vin_zero_q) begin
+        recip_q       <= {BVR_RECIP_W{1'b1}};
+        recip_shift_q <= 5'd0;
+      end else begin
+        recip_q       <= BVR_RECIP_TABLE[index_q*BVR_RECIP_W+:BVR_RECIP_W];
+        recip_shift_q <= SHIFT_BASE[4:0] + {1'b0, lead_q};
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Rails
@@ -57,6 +127,7 @@ module bvr_seq #(
   generate
     for (r = 0; r < RAILS; r = r + 1) begin : g_rail
       localparam integer N_FULL = (RAILS == 1) ? BVR_PHASES : ((r == 0) ? 4 : 2);
+      localparam integer FIRST = (r == 0) ? 0 : 4;
 
       wire [BVR_FAULTS-1:0] cause;
 
@@ -92,6 +163,10 @@ module bvr_seq #(
           .duty_i     (bvr_comp_duty_i[r*BVR_DUTY_W+:BVR_DUTY_W]),
           .frozen_i   (bvr_regs_err_frozen_i),
           .cause_i    (cause),
+          .recip_i    (recip_q),
+          .recip_shift_i(recip_shift_q),
+          .recip_vld_i(recip_seen_q[2]),
+          .dead_lh_i  (bvr_opt_dt_lh_i[FIRST*BVR_DT_W+:BVR_DT_W]),
           .state_o    (bvr_seq_state_o[r*2+:2]),
           .vset_o     (bvr_seq_vset_o[r*BVR_VSET_W+:BVR_VSET_W]),
           .nactive_o  (bvr_seq_nactive_o[r*BVR_NACT_W+:BVR_NACT_W]),
@@ -99,7 +174,9 @@ module bvr_seq #(
           .all_off_o  (bvr_seq_all_off_o[r]),
           .crowbar_o  (bvr_seq_crowbar_o[r]),
           .fault_o    (bvr_seq_fault_o[r*BVR_FAULTS+:BVR_FAULTS]),
-          .fault_evt_o(bvr_seq_fault_evt_o[r])
+          .fault_evt_o(bvr_seq_fault_evt_o[r]),
+          .preset_o   (bvr_seq_preset_o[r]),
+          .preset_duty_o(bvr_seq_preset_duty_o[r*BVR_DUTY_W+:BVR_DUTY_W])
       );
     end
   endgenerate

@@ -30,6 +30,12 @@ module bvr_seq_rail #(
     input wire [15:0] frozen_i,
     input wire [ 7:0] cause_i,
 
+    // Input-voltage reciprocal from bvr_seq
+    input wire [15:0] recip_i,
+    input wire [ 4:0] recip_shift_i,
+    input wire        recip_vld_i,
+    input wire [ 7:0] dead_lh_i,
+
     output wire [1:0] state_o,
     output wire [9:0] vset_o,
     output wire [2:0] nactive_o,
@@ -37,7 +43,9 @@ module bvr_seq_rail #(
     output wire       all_off_o,
     output wire       crowbar_o,
     output wire [7:0] fault_o,
-    output wire       fault_evt_o
+    output wire       fault_evt_o,
+    output wire       preset_o,
+    output wire [13:0] preset_duty_o
 );
 
   // Shared constants, most of them unused here
@@ -54,6 +62,7 @@ module bvr_seq_rail #(
   localparam integer LIM_W = BVR_IRAIL_W + 1;
   localparam [2:0] FRZ_HOLD = 3'd5;
   localparam [7:0] SETTLE_TIMEOUT = 8'd255;
+  localparam [1:0] PRESET_DEPTH = 2'd3;
 
   reg [1:0] state_q;
   reg [1:0] state_d;
@@ -67,6 +76,10 @@ module bvr_seq_rail #(
   reg [BVR_NACT_W-1:0] nact_d;
   reg [7:0] dwell_cnt_q;
   reg [7:0] dwell_cnt_d;
+  reg [1:0] preset_age_q;
+  reg track_lock_q;
+
+  wire preset_ready;
 
   wire running = (state_q == BVR_RAIL_SOFT_START) || (state_q == BVR_RAIL_REGULATE);
 
@@ -155,7 +168,6 @@ module bvr_seq_rail #(
   // Soft start runs at reduced error gain, and the step to full gain kicks the
   // derivative term by the error at that moment. The rail therefore waits at
   // the target until the latest error is within one code, or for 255 periods.
-  // The latest error also sets the pre-bias start below.
   reg  [BVR_ERR_W-1:0] err_last_q;
   reg  [          7:0] settle_cnt_q;
   wire                 err_near = (err_last_q == 8'd0) || (err_last_q == 8'd1) ||
@@ -211,7 +223,7 @@ module bvr_seq_rail #(
     end else begin
       case (state_q)
         BVR_RAIL_OFF: begin
-          if (enable_i && !hold_q) state_d = BVR_RAIL_SOFT_START;
+          if (enable_i && !hold_q && preset_ready) state_d = BVR_RAIL_SOFT_START;
         end
         BVR_RAIL_SOFT_START: begin
           if (!enable_i) state_d = BVR_RAIL_OFF;
@@ -235,26 +247,40 @@ module bvr_seq_rail #(
   end
 
   // ---------------------------------------------------------------------------
-  // Set-point slew
+  // Set point
   // ---------------------------------------------------------------------------
-  // Soft start begins at the output voltage. While the rail is off the DAC
-  // code is 0, so the error code reads the output in 2 mV steps. Starting at
-  // 0 mV into a charged output would kick the compensator at full error.
-  wire [8:0] slew_next = {1'b0, slew_cnt_q} + 9'd1;
-  wire [BVR_VSET_W-1:0] prebias = err_last_q[BVR_ERR_W-1] ? {BVR_VSET_W{1'b0}} :
-                                  {{(BVR_VSET_W - BVR_ERR_W) {1'b0}}, err_last_q[BVR_ERR_W-2:0], 1'b0};
+  // While the rail is off, and in a fault once its gates are off, each error
+  // sample moves the code by the whole error, so the code follows a charged
+  // output and soft start begins there. A crowbarred rail holds its code.
+  wire                  tracking = (state_q == BVR_RAIL_OFF && state_d == BVR_RAIL_OFF) ||
+                                   (state_q == BVR_RAIL_FAULT && all_off_q);
+  wire signed [BVR_VSET_W+1:0] track_sum = $signed({2'b00, vset_q}) +
+      $signed({{3{verr_i[BVR_ERR_W-1]}}, verr_i, 1'b0});
+  wire [BVR_VSET_W-1:0] track_code = track_sum[BVR_VSET_W+1] ? {BVR_VSET_W{1'b0}} :
+                                     track_sum[BVR_VSET_W]   ? {BVR_VSET_W{1'b1}} :
+                                                               track_sum[BVR_VSET_W-1:0];
+  wire [8:0]            slew_next = {1'b0, slew_cnt_q} + 9'd1;
   wire                  start_now = (state_q == BVR_RAIL_OFF) && (state_d == BVR_RAIL_SOFT_START);
+
+  // A full-scale code only says the output is outside the window, so the
+  // rail may not start while the latest sample taken while stopped is one.
+  wire                  err_full = (verr_i == 8'h7F) || (verr_i == 8'h80);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_lock_q <= 1'b0;
+    end else if (tracking && err_vld_i) begin
+      track_lock_q <= !err_full;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vset_q     <= {BVR_VSET_W{1'b0}};
       slew_cnt_q <= 8'd0;
-    end else if (start_now) begin
-      vset_q     <= (prebias > target_i) ? target_i : prebias;
+    end else if (!running) begin
       slew_cnt_q <= 8'd0;
-    end else if (!running || (state_d != state_q && state_d != BVR_RAIL_REGULATE)) begin
-      vset_q     <= {BVR_VSET_W{1'b0}};
-      slew_cnt_q <= 8'd0;
+      if (tracking && err_vld_i) vset_q <= track_code;
     end else if (period_i) begin
       if (vset_q == target_i) begin
         slew_cnt_q <= 8'd0;
@@ -264,6 +290,63 @@ module bvr_seq_rail #(
       end else begin
         slew_cnt_q <= slew_next[7:0];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compensator preset
+  // ---------------------------------------------------------------------------
+  // Duty = vset * 5120 / vin_code, taken as (5 vset * recip) >> shift. The
+  // rail may only start once the code and the reciprocal have held for the
+  // depth of this pipeline, so the preset matches the code that soft start
+  // begins from.
+  //
+  // DT_LH of the rail's first phase is taken off the preset. A charged output
+  // is usually started at light load, where the inductor current is negative
+  // when the low side turns off, so the high-side body diode holds the switch
+  // node high through DEAD_LH and the node is high for D + DT_LH.
+  localparam integer RECIP_W = 16;
+  localparam integer RSHIFT_W = 5;
+  localparam integer SCALED_W = BVR_VSET_W + 3;
+  localparam integer PROD_W = SCALED_W + RECIP_W;
+
+  reg  [        SCALED_W-1:0] vset_scaled_q;
+  reg  [          PROD_W-1:0] prod_q;
+  reg  [      BVR_DUTY_W-1:0] preset_duty_q;
+  reg                         preset_q;
+  reg  [      BVR_VSET_W-1:0] vset_seen_q;
+  reg  [RECIP_W+RSHIFT_W+BVR_DT_W-1:0] recip_seen_q;
+
+  wire [RECIP_W+RSHIFT_W+BVR_DT_W-1:0] recip_now = {dead_lh_i, recip_shift_i, recip_i};
+  wire [          PROD_W-1:0] prod_shifted = prod_q >> recip_shift_i;
+
+  // A change seen in this cycle blocks the start at once, because the age
+  // only restarts in the next one.
+  assign preset_ready = (preset_age_q == PRESET_DEPTH) && track_lock_q &&
+                        (vset_q == vset_seen_q) && (recip_now == recip_seen_q);
+  wire [      BVR_DUTY_W-1:0] preset_full = (|prod_shifted[PROD_W-1:BVR_DUTY_W]) ?
+      {BVR_DUTY_W{1'b1}} : prod_shifted[BVR_DUTY_W-1:0];
+  wire [      BVR_DUTY_W-1:0] dead_ext = {{(BVR_DUTY_W - BVR_DT_W) {1'b0}}, dead_lh_i};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vset_scaled_q <= {SCALED_W{1'b0}};
+      prod_q        <= {PROD_W{1'b0}};
+      preset_duty_q <= {BVR_DUTY_W{1'b0}};
+      preset_q      <= 1'b0;
+      preset_age_q  <= 2'd0;
+      vset_seen_q   <= {BVR_VSET_W{1'b0}};
+      recip_seen_q  <= {(RECIP_W + RSHIFT_W + BVR_DT_W) {1'b0}};
+    end else begin
+      vset_scaled_q <= {3'b000, vset_q} + {1'b0, vset_q, 2'b00};
+      prod_q        <= vset_scaled_q * recip_i;
+      preset_duty_q <= (preset_full > dead_ext) ? preset_full - dead_ext : {BVR_DUTY_W{1'b0}};
+      preset_q      <= start_now;
+      vset_seen_q   <= vset_q;
+      recip_seen_q  <= recip_now;
+      if (vset_q != vset_seen_q || recip_now != recip_seen_q || !recip_vld_i)
+        preset_age_q <= 2'd0;
+      else if (preset_age_q != PRESET_DEPTH) preset_age_q <= preset_age_q + 2'd1;
     end
   end
 
@@ -380,5 +463,7 @@ module bvr_seq_rail #(
   assign crowbar_o   = crowbar_q;
   assign fault_o     = fault_q;
   assign fault_evt_o = fault_evt_q;
+  assign preset_o    = preset_q;
+  assign preset_duty_o = preset_duty_q;
 
 endmodule

@@ -143,6 +143,8 @@ module bvr_top #(
   wire [RAILS-1:0]             bvr_seq_crowbar;
   wire [RAILS*BVR_FAULTS-1:0]  bvr_seq_fault;
   wire [RAILS-1:0]             bvr_seq_fault_evt;
+  wire [RAILS-1:0]             bvr_seq_preset;
+  wire [RAILS*BVR_DUTY_W-1:0]  bvr_seq_preset_duty;
 
   // Dead-time store
   wire [47:0]                  bvr_opt_dt_lh;
@@ -337,6 +339,8 @@ module bvr_top #(
       .bvr_fe_err_vld_i     (bvr_fe_err_vld),
       .bvr_fe_err_i         (bvr_fe_err),
       .bvr_seq_run_i        (bvr_seq_run),
+      .bvr_seq_preset_i     (bvr_seq_preset),
+      .bvr_seq_preset_duty_i(bvr_seq_preset_duty),
       .bvr_regs_coef_i      (bvr_regs_coef),
       .bvr_regs_shift_i     (bvr_regs_shift),
       .bvr_regs_commit_i    (bvr_regs_commit),
@@ -454,6 +458,9 @@ module bvr_top #(
       .bvr_regs_err_frozen_i (bvr_regs_err_frozen),
       .bvr_opt_shoot_fault_i (bvr_opt_shoot_fault),
       .bvr_dpwm_period_i     (bvr_dpwm_period),
+      .bvr_fe_vi_vld_i       (bvr_fe_vi_vld),
+      .bvr_fe_vin_i          (bvr_fe_vin),
+      .bvr_opt_dt_lh_i       (bvr_opt_dt_lh),
       .bvr_seq_state_o       (bvr_seq_state),
       .bvr_seq_vset_o        (bvr_seq_vset),
       .bvr_seq_phase_on_o    (bvr_seq_phase_on),
@@ -462,7 +469,9 @@ module bvr_top #(
       .bvr_seq_all_off_o     (bvr_seq_all_off),
       .bvr_seq_crowbar_o     (bvr_seq_crowbar),
       .bvr_seq_fault_o       (bvr_seq_fault),
-      .bvr_seq_fault_evt_o   (bvr_seq_fault_evt)
+      .bvr_seq_fault_evt_o   (bvr_seq_fault_evt),
+      .bvr_seq_preset_o      (bvr_seq_preset),
+      .bvr_seq_preset_duty_o (bvr_seq_preset_duty)
   );
 
   // ---------------------------------------------------------------------------

@@ -91,7 +91,9 @@ bind bvr_top bvr_comp_ref #(
     .bvr_seq_state    (bvr_seq_state),
     .bvr_seq_nactive  (bvr_seq_nactive),
     .bvr_comp_duty    (bvr_comp_duty),
-    .bvr_comp_duty_vld(bvr_comp_duty_vld)
+    .bvr_comp_duty_vld(bvr_comp_duty_vld),
+    .bvr_seq_preset   (bvr_seq_preset),
+    .bvr_seq_preset_duty(bvr_seq_preset_duty)
 );
 
 // -----------------------------------------------------------------------------

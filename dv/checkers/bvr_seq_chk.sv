@@ -8,6 +8,11 @@ module bvr_seq_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic                bvr_dpwm_period_i,
+    input logic [   RAILS-1:0] bvr_fe_err_vld_i,
+    input logic [ RAILS*8-1:0] bvr_fe_verr_i,
+    input logic                bvr_fe_vi_vld_i,
+    input logic [        11:0] bvr_fe_vin_i,
+    input logic [        47:0] bvr_opt_dt_lh_i,
     input logic [ RAILS*2-1:0] bvr_seq_state_o,
     input logic [RAILS*10-1:0] bvr_seq_vset_o,
     input logic [         5:0] bvr_seq_phase_on_o,
@@ -16,7 +21,9 @@ module bvr_seq_chk #(
     input logic [   RAILS-1:0] bvr_seq_all_off_o,
     input logic [   RAILS-1:0] bvr_seq_crowbar_o,
     input logic [ RAILS*8-1:0] bvr_seq_fault_o,
-    input logic [   RAILS-1:0] bvr_seq_fault_evt_o
+    input logic [   RAILS-1:0] bvr_seq_fault_evt_o,
+    input logic [   RAILS-1:0] bvr_seq_preset_o,
+    input logic [RAILS*14-1:0] bvr_seq_preset_duty_o
 );
 
   localparam logic [1:0] OFF = 2'd0;
@@ -25,6 +32,9 @@ module bvr_seq_chk #(
   localparam logic [1:0] FAULT = 2'd3;
   localparam logic [7:0] OV_ONLY = 8'h02;
   localparam int RSVD = 7;
+  localparam int DUTY_MAX = 16383;
+  localparam real PRESET_TOL_REL = 0.004;
+  localparam real PRESET_TOL_ABS = 2.0;
 
   // ---------------------------------------------------------------------------
   // Phase enables
@@ -46,14 +56,52 @@ module bvr_seq_chk #(
   logic [ RAILS*8-1:0] fault_q;
   logic [   RAILS-1:0] run_q;
   logic                period_q;
+  logic [   RAILS-1:0] all_off_q;
+  logic [   RAILS-1:0] err_vld_q;
+  logic [ RAILS*8-1:0] verr_q;
+  logic [        11:0] vin_last;
+  logic [        11:0] vin_before;
 
   always_ff @(posedge clk) begin
-    state_q  <= bvr_seq_state_o;
-    vset_q   <= bvr_seq_vset_o;
-    fault_q  <= bvr_seq_fault_o;
-    run_q    <= bvr_seq_run_o;
-    period_q <= bvr_dpwm_period_i;
+    state_q   <= bvr_seq_state_o;
+    vset_q    <= bvr_seq_vset_o;
+    fault_q   <= bvr_seq_fault_o;
+    run_q     <= bvr_seq_run_o;
+    period_q  <= bvr_dpwm_period_i;
+    all_off_q <= bvr_seq_all_off_o;
+    err_vld_q <= bvr_fe_err_vld_i;
+    verr_q    <= bvr_fe_verr_i;
   end
+
+  // Input-voltage samples, the last two
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vin_last   <= '0;
+      vin_before <= '0;
+    end else if (bvr_fe_vi_vld_i) begin
+      vin_last   <= bvr_fe_vin_i;
+      vin_before <= vin_last;
+    end
+  end
+
+  // Duty for a set point in mV on an input sample in 2 mV codes
+  function automatic real preset_ideal(input logic [9:0] vset, input logic [11:0] vin);
+    real duty;
+    if (vin == 12'd0) return real'(DUTY_MAX);
+    duty = real'(vset) * 10240.0 / (2.0 * real'(vin));
+    return (duty > real'(DUTY_MAX)) ? real'(DUTY_MAX) : duty;
+  endfunction
+
+  // Within tolerance of the ideal less DT_LH, floored at zero
+  function automatic bit preset_close(input logic [13:0] seen, input real ideal,
+                                      input logic [7:0] dead);
+    real want;
+    real diff;
+    want = ideal - real'(dead);
+    diff = real'(seen) - ((want < 0.0) ? 0.0 : want);
+    if (diff < 0.0) diff = -diff;
+    return diff <= PRESET_TOL_ABS + PRESET_TOL_REL * ideal;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Per rail
@@ -62,6 +110,8 @@ module bvr_seq_chk #(
     localparam int NFULL = (RAILS == 1) ? 6 : ((r == 0) ? 4 : 2);
     localparam logic [2:0] NACT_FULL = 3'(NFULL);
     localparam int BASE = (r == 0) ? 0 : 4;
+
+    wire [7:0] dead_lh = bvr_opt_dt_lh_i[BASE*8+:8];
 
     wire [1:0] state = bvr_seq_state_o[r*2+:2];
     wire [9:0] vset = bvr_seq_vset_o[r*10+:10];
@@ -100,9 +150,39 @@ module bvr_seq_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         bvr_seq_all_off_o[r] == (fault != 8'd0 && fault != OV_ONLY));
 
-    a_vset_zero_idle :
+    // Set point while stopped
+    wire signed [11:0] track_sum = 12'(vset_was) + 12'(2 * $signed(verr_q[r*8+:8]));
+    wire [9:0] track_code = (track_sum < 0) ? 10'd0 : (track_sum > 1023) ? 10'd1023 :
+                                                                          track_sum[9:0];
+    wire tracking = (state_was == OFF && state == OFF) ||
+                    (state_was == FAULT && all_off_q[r]);
+
+    a_vset_track :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (state == OFF || state == FAULT) |-> vset == 10'd0);
+        tracking && err_vld_q[r] |-> vset == track_code);
+
+    a_vset_hold_stopped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !run_q[r] && !(tracking && err_vld_q[r]) |-> vset == vset_was);
+
+    // Compensator preset
+    a_preset_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bvr_seq_preset_o[r] == (state == SOFT_START && state_was == OFF));
+
+    always @(posedge clk) begin
+      if (rst_n && bvr_seq_preset_o[r]) begin
+        a_preset_duty :
+        assert (preset_close(bvr_seq_preset_duty_o[r*14+:14], preset_ideal(vset, vin_last),
+                             dead_lh) ||
+                preset_close(bvr_seq_preset_duty_o[r*14+:14], preset_ideal(vset, vin_before),
+                             dead_lh))
+        else
+          $error("rail %0d: preset duty %0d for %0d mV, input code %0d, DT_LH %0d (ideal %0.1f)",
+                 r, bvr_seq_preset_duty_o[r*14+:14], vset, vin_last, dead_lh,
+                 preset_ideal(vset, vin_last));
+      end
+    end
 
     a_vset_slew :
     assert property (@(posedge clk) disable iff (!rst_n)

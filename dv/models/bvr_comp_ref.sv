@@ -31,7 +31,9 @@ module bvr_comp_ref #(
     input logic [  RAILS*2-1:0] bvr_seq_state,
     input logic [  RAILS*3-1:0] bvr_seq_nactive,
     input logic [ RAILS*14-1:0] bvr_comp_duty,
-    input logic [    RAILS-1:0] bvr_comp_duty_vld
+    input logic [    RAILS-1:0] bvr_comp_duty_vld,
+    input logic [    RAILS-1:0] bvr_seq_preset,
+    input logic [ RAILS*14-1:0] bvr_seq_preset_duty
 );
 
 `include "bvr_regmap.vh"
@@ -57,12 +59,15 @@ module bvr_comp_ref #(
     bit     at_edge;
   } sample_t;
 
-  // Filter state under one assumption about when a commit took effect
+  // Filter state under one assumption about when a commit took effect. After
+  // a preset the first update takes its partial sum from preset_sum.
   typedef struct {
     longint e_hist[3];
     longint u_hist[3];
     bank_t  bank;
     bit     switched;
+    bit     preset;
+    longint preset_sum;
   } hyp_t;
 
   // ---------------------------------------------------------------------------
@@ -164,15 +169,19 @@ module bvr_comp_ref #(
     longint acc;
     longint umin;
     longint umax;
-    acc = h.bank.coef[0] * e_now + h.bank.coef[1] * h.e_hist[0] + h.bank.coef[2] * h.e_hist[1] +
-          h.bank.coef[3] * h.u_hist[0] + h.bank.coef[4] * h.u_hist[1] +
-          h.bank.coef[5] * h.u_hist[2];
+    if (h.preset)
+      acc = h.bank.coef[0] * e_now + h.preset_sum;
+    else
+      acc = h.bank.coef[0] * e_now + h.bank.coef[1] * h.e_hist[0] + h.bank.coef[2] * h.e_hist[1] +
+            h.bank.coef[3] * h.u_hist[0] + h.bank.coef[4] * h.u_hist[1] +
+            h.bank.coef[5] * h.u_hist[2];
     acc  = acc >>> h.bank.shift;
     umin = longint'(clamp_live[13:0]) * 256;
     umax = longint'(clamp_live[29:16]) * 256;
     if (acc > umax) acc = umax;
     if (acc < umin) acc = umin;
     next           = h;
+    next.preset    = 1'b0;
     next.e_hist[2] = h.e_hist[1];
     next.e_hist[1] = h.e_hist[0];
     next.e_hist[0] = e_now;
@@ -184,6 +193,7 @@ module bvr_comp_ref #(
 
   function automatic bit same_hyp(input hyp_t a, input hyp_t b);
     if (a.switched != b.switched || a.bank.shift != b.bank.shift) return 1'b0;
+    if (a.preset != b.preset || (a.preset && a.preset_sum != b.preset_sum)) return 1'b0;
     for (int i = 0; i < 3; i++)
       if (a.e_hist[i] != b.e_hist[i] || a.u_hist[i] != b.u_hist[i]) return 1'b0;
     for (int i = 0; i < 6; i++) if (a.bank.coef[i] != b.bank.coef[i]) return 1'b0;
@@ -201,9 +211,34 @@ module bvr_comp_ref #(
       h.e_hist[i] = 0;
       h.u_hist[i] = 0;
     end
-    h.switched = 1'b0;
+    h.switched   = 1'b0;
+    h.preset     = 1'b0;
+    h.preset_sum = 0;
     hyps[rail].delete();
     hyps[rail].push_back(h);
+  endfunction
+
+  // Preset at the start of running: the clamped duty fills the output
+  // history and the first partial sum is that value times 2^SHIFT
+  function automatic void preset_rail(input int rail, input longint duty);
+    longint umin;
+    longint umax;
+    longint u0;
+    umin = longint'(clamp_live[13:0]);
+    umax = longint'(clamp_live[29:16]);
+    u0   = duty;
+    if (u0 < umin) u0 = umin;
+    else if (u0 > umax) u0 = umax;
+    u0 = u0 * 256;
+    foreach (hyps[rail][i]) begin
+      for (int k = 0; k < 3; k++) begin
+        hyps[rail][i].e_hist[k] = 0;
+        hyps[rail][i].u_hist[k] = u0;
+      end
+      hyps[rail][i].preset     = 1'b1;
+      hyps[rail][i].preset_sum = u0 <<< hyps[rail][i].bank.shift;
+    end
+    if (trace) $display("[%0d] bvr_comp_ref: rail %0d preset duty %0d", cycle_q, rail, u0 >>> 8);
   endfunction
 
   // Front end with the live error-channel configuration
@@ -347,6 +382,7 @@ module bvr_comp_ref #(
         end else if (!running_q[r]) begin
           run_since[r] = cycle_q;
         end
+        if (running && bvr_seq_preset[r]) preset_rail(r, longint'(bvr_seq_preset_duty[r*14+:14]));
         running_q[r] = running;
 
         // Samples that never produced an update

@@ -147,6 +147,12 @@ module bvr_plant #(
     shoot_o      = '0;
   endtask
 
+  // Output capacitor charge, for starts into a charged output
+  task automatic precharge(int rail, real volts);
+    vcap[rail] = volts;
+    vout[rail] = volts;
+  endtask
+
   task automatic set_ripple(real amplitude, real hz);
     ripple_amp = amplitude;
     ripple_hz  = hz;

@@ -33,6 +33,7 @@ OP_CLAMP = 3
 OP_BANK = 4
 OP_END = 5
 OP_CONFIG = 6
+OP_PRESET = 7
 
 
 def to_signed(value, width):
@@ -65,12 +66,29 @@ class RailModel:
     def clear(self):
         self.err = np.zeros(2, dtype=np.int64)     # e[n-1], e[n-2]
         self.u = np.zeros(3, dtype=np.int64)       # u[n-1], u[n-2], u[n-3]
+        self.preset_sum = None
+
+    def preset(self, bank, duty, umin, umax):
+        """Start of running: the clamped duty fills the output history and the
+        first partial sum is that value times 2^SHIFT."""
+        if duty < umin:
+            duty = umin
+        elif duty > umax:
+            duty = umax
+        u = np.int64(duty) * 256
+        self.err = np.zeros(2, dtype=np.int64)
+        self.u = np.array([u, u, u], dtype=np.int64)
+        self.preset_sum = u << np.int64(bank[6])
+        return duty
 
     def unclamped(self, bank, e):
         b = np.array(bank[0:3], dtype=np.int64)
         a = np.array(bank[3:6], dtype=np.int64)
-        x = np.array([e, self.err[0], self.err[1]], dtype=np.int64)
-        total = np.int64(np.sum(b * x) + np.sum(a * self.u))
+        if self.preset_sum is not None:
+            total = np.int64(b[0] * e + self.preset_sum)
+        else:
+            x = np.array([e, self.err[0], self.err[1]], dtype=np.int64)
+            total = np.int64(np.sum(b * x) + np.sum(a * self.u))
         return total >> np.int64(bank[6])
 
     def update(self, bank, e, umin, umax):
@@ -85,6 +103,7 @@ class RailModel:
             u = shifted
         self.err = np.array([e, self.err[0]], dtype=np.int64)
         self.u = np.array([u, self.u[0], self.u[1]], dtype=np.int64)
+        self.preset_sum = None
         return int(u)
 
 
@@ -104,6 +123,7 @@ class Schedule:
         self.banks = [reset_bank()]
         self.samples = []        # (cycle, rail, e)
         self.runs = []           # (cycle, rail, level)
+        self.presets = []        # (cycle, rail, duty), at a run start
         self.arms = []           # (cycle, rail, bank id)
         self.clamps = [(0, 64, 8192)]
         self.end = 0
@@ -140,6 +160,10 @@ class Schedule:
         for index, (cycle, rail, bank_id) in enumerate(self.arms):
             arm_events.setdefault(cycle, []).append((rail, bank_id, index))
         arm_index = [None] * rails
+        preset_events = {}
+        for index, (cycle, rail, duty) in enumerate(self.presets):
+            preset_events.setdefault(cycle, []).append((rail, duty, index))
+        expect_preset = {}
         sample_events = {}
         for index, (cycle, rail, e) in enumerate(self.samples):
             sample_events.setdefault(cycle, []).append((rail, e, index))
@@ -162,6 +186,12 @@ class Schedule:
                             op["killed"] = True
                     pending = [p for p in pending if p[0] != rail]
                     duties[rail] = 0
+
+            # preset on a rail that starts running in this cycle
+            for rail, duty, index in preset_events.get(cycle, []):
+                assert run[rail], "preset on a stopped rail"
+                umin, umax = self.clamp_at(cycle)
+                expect_preset[index] = (hist[rail].preset(live[rail], duty, umin, umax), cycle + 1)
 
             # duty register written at the end of vld - 1
             vld_now = [0] * rails
@@ -199,6 +229,7 @@ class Schedule:
                 if op["vld"] == cycle and not op["killed"]:
                     expect_sample[op["index"]] = (duty_of(op["value"]), cycle, op["value"])
             inflight = [op for op in inflight if op["vld"] > cycle]
+        self.expect_preset = expect_preset
         return expect_sample, expect_done
 
     def write(self, name):
@@ -211,6 +242,9 @@ class Schedule:
             lines.append((cycle, 0, "%d %d 0 %d %d 0 0 0 0 0 0" % (cycle, OP_CLAMP, umin, umax)))
         for cycle, rail, level in self.runs:
             lines.append((cycle, 1, "%d %d %d %d 0 0 0 0 0 0 0" % (cycle, OP_RUN, rail, level)))
+        for index, (cycle, rail, duty) in enumerate(self.presets):
+            held, at = self.expect_preset[index]
+            lines.append((cycle, 1, "%d %d %d %d %d %d 0 0 0 0 0" % (cycle, OP_PRESET, rail, duty, held, at)))
         for index, (cycle, rail, bank_id) in enumerate(self.arms):
             done = expect_done.get(index, -1)
             lines.append((cycle, 2, "%d %d %d %d %d 0 0 0 0 0 0" % (cycle, OP_ARM, rail, bank_id, done)))
@@ -383,6 +417,37 @@ def case_restart():
     return sched
 
 
+def case_preset():
+    """Runs that start from a preset duty, some outside the clamps, on two rails
+    with different output shifts, one start meeting a sample."""
+    sched = Schedule(rails=2, seed=21)
+    rng = sched.rng
+    shift1 = sched.add_bank((101, 0, 0, 3, -1, 0, 1))
+    shift4 = sched.add_bank((808, 0, 0, 24, -8, 0, 4))
+    sched.arms += [(2, 0, shift1), (2, 1, shift4)]
+    sched.clamps = [(0, 100, 12000)]
+    laps = 8
+    lap_len = 1200
+    times_a = periodic(40, laps * lap_len // 53, (53,))
+    times_b = periodic(67, laps * lap_len // 80, (80,))
+    for cycle in times_a:
+        sched.samples.append((cycle, 0, int(rng.integers(-40, 41))))
+    for cycle in times_b:
+        sched.samples.append((cycle, 1, int(rng.integers(-40, 41))))
+    duties = [0, 50, 16383, 12500] + [int(v) for v in rng.integers(100, 12000, laps * 2)]
+    for lap in range(laps):
+        for rail, times in ((0, times_a), (1, times_b)):
+            start = 20 + lap * lap_len + 7 * rail
+            if lap == 3:
+                start = next(t for t in times if t > start)
+            if lap > 0:
+                sched.runs.append((start - 6, rail, 0))
+            sched.runs.append((start, rail, 1))
+            sched.presets.append((start, rail, duties[2 * lap + rail]))
+    sched.end = max(times_a[-1], times_b[-1]) + 40
+    return sched
+
+
 def case_lfilter():
     """Unclamped run against floating point; returns the schedule."""
     sched = Schedule(rails=1, seed=14)
@@ -443,6 +508,7 @@ def main():
     case_commit().write("comp_commit")
     case_dual().write("comp_dual")
     case_restart().write("comp_restart")
+    case_preset().write("comp_preset")
     case_lfilter().write("comp_lfilter")
 
 

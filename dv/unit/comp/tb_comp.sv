@@ -14,6 +14,7 @@ module tb_comp;
   localparam int OP_BANK = 4;
   localparam int OP_END = 5;
   localparam int OP_CONFIG = 6;
+  localparam int OP_PRESET = 7;
 
   localparam int FIELDS = 11;
   localparam int MAX_BANKS = 16;
@@ -43,6 +44,8 @@ module tb_comp;
   logic [  1:0] err_vld;
   logic [ 31:0] err;
   logic [  1:0] run;
+  logic [  1:0] preset;
+  logic [ 27:0] preset_duty;
   logic [191:0] coef;
   logic [  9:0] shift;
   logic [  1:0] commit;
@@ -72,6 +75,8 @@ module tb_comp;
       .bvr_fe_err_vld_i      (err_vld[0]),
       .bvr_fe_err_i          (err[15:0]),
       .bvr_seq_run_i         (run[0]),
+      .bvr_seq_preset_i      (preset[0]),
+      .bvr_seq_preset_duty_i (preset_duty[13:0]),
       .bvr_regs_coef_i       (coef[95:0]),
       .bvr_regs_shift_i      (shift[4:0]),
       .bvr_regs_commit_i     (commit[0]),
@@ -90,6 +95,8 @@ module tb_comp;
       .bvr_fe_err_vld_i      (err_vld),
       .bvr_fe_err_i          (err),
       .bvr_seq_run_i         (run),
+      .bvr_seq_preset_i      (preset),
+      .bvr_seq_preset_duty_i (preset_duty),
       .bvr_regs_coef_i       (coef),
       .bvr_regs_shift_i      (shift),
       .bvr_regs_commit_i     (commit),
@@ -124,6 +131,8 @@ module tb_comp;
   logic        drop       [        2];
   logic        run_prev   [        2];
   int          duty_prev  [        3];
+  int          preset_at  [        2];
+  int          preset_held[        2];
 
   function automatic void fail(string reason);
     if (failure == "") failure = reason;
@@ -201,6 +210,10 @@ module tb_comp;
         if (cycle - front.sample_cycle < lat_min[rail]) lat_min[rail] = cycle - front.sample_cycle;
         if (cycle - front.sample_cycle > lat_max[rail]) lat_max[rail] = cycle - front.sample_cycle;
       end
+    end else if (cycle == preset_at[rail]) begin
+      if (duty != preset_held[rail])
+        fail($sformatf("slot %0d rail %0d: duty %0d after the preset, expected %0d", slot, rail,
+                       duty, preset_held[rail]));
     end else begin
       if (front.cycle == cycle)
         fail($sformatf("slot %0d rail %0d: no duty update at cycle %0d", slot, rail, cycle));
@@ -272,6 +285,8 @@ module tb_comp;
       drop[r] = 1'b0;
       run_prev[r] = 1'b0;
       expect_done[r] = -1;
+      preset_at[r] = -1;
+      preset_held[r] = 0;
     end
     for (int s = 0; s < 3; s++) duty_prev[s] = 0;
 
@@ -280,6 +295,8 @@ module tb_comp;
     err_vld = '0;
     err     = $urandom;
     run     = '0;
+    preset  = '0;
+    preset_duty = 28'($urandom);
     commit  = '0;
     coef    = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     shift   = 10'($urandom);
@@ -303,6 +320,8 @@ module tb_comp;
       // inputs for this cycle
       err_vld = '0;
       err     = $urandom;
+      preset  = '0;
+      preset_duty = 28'($urandom);
       for (int r = 0; r < 2; r++) begin
         if (drop[r] && armed[r] && expect_done[r] < cycle) begin
           commit[r] = 1'b0;
@@ -322,6 +341,12 @@ module tb_comp;
             err[rail*16+:16] = 16'(ops[next].v[0]);
           end
           OP_RUN:  run[rail] = ops[next].v[0][0];
+          OP_PRESET: begin
+            preset[rail]                = 1'b1;
+            preset_duty[rail*14+:14]    = 14'(ops[next].v[0]);
+            preset_held[rail]           = ops[next].v[1];
+            preset_at[rail]             = ops[next].v[2];
+          end
           OP_ARM: begin
             if (armed[rail]) fail($sformatf("case arms rail %0d twice", rail));
             commit[rail]      = 1'b1;

@@ -54,6 +54,8 @@ module seqopt_harness #(
   logic        [RAILS-1:0] err_stale;
   logic        [     13:0] duty         [ RAILS];
   logic        [     15:0] frozen_lim;
+  logic                    vi_vld;
+  logic        [     11:0] vin;
 
   logic        [      5:0] dt_wr;
   logic        [      7:0] dt_lh        [PHASES];
@@ -118,6 +120,8 @@ module seqopt_harness #(
   wire [   RAILS-1:0] seq_crowbar;
   wire [ RAILS*8-1:0] seq_fault;
   wire [   RAILS-1:0] seq_fault_evt;
+  wire [   RAILS-1:0] seq_preset;
+  wire [RAILS*14-1:0] seq_preset_duty;
   wire [47:0] opt_dt_lh, opt_dt_hl, opt_floor_lh, opt_floor_hl;
   wire [RAILS*2-1:0] opt_band;
   wire [  RAILS-1:0] opt_shoot_fault;
@@ -148,6 +152,9 @@ module seqopt_harness #(
       .bvr_regs_err_frozen_i(frozen_lim),
       .bvr_opt_shoot_fault_i(opt_shoot_fault),
       .bvr_dpwm_period_i    (period),
+      .bvr_fe_vi_vld_i      (vi_vld),
+      .bvr_fe_vin_i         (vin),
+      .bvr_opt_dt_lh_i      (opt_dt_lh),
       .bvr_seq_state_o      (seq_state),
       .bvr_seq_vset_o       (seq_vset),
       .bvr_seq_phase_on_o   (seq_phase_on),
@@ -156,7 +163,9 @@ module seqopt_harness #(
       .bvr_seq_all_off_o    (seq_all_off),
       .bvr_seq_crowbar_o    (seq_crowbar),
       .bvr_seq_fault_o      (seq_fault),
-      .bvr_seq_fault_evt_o  (seq_fault_evt)
+      .bvr_seq_fault_evt_o  (seq_fault_evt),
+      .bvr_seq_preset_o     (seq_preset),
+      .bvr_seq_preset_duty_o(seq_preset_duty)
   );
 
   // Optimizer held disabled, so the store is seen alone
@@ -463,6 +472,25 @@ module seqopt_harness #(
 
   assign irail_vld = irail_auto && rst_n && (cycle % PERIOD == irail_slot);
 
+  // Preset strobes, counted with the duty and code they carried
+  int preset_count[RAILS];
+  int preset_duty[RAILS];
+  int preset_vset[RAILS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (preset_count[r]) preset_count[r] <= 0;
+    end else begin
+      for (int r = 0; r < RAILS; r++) begin
+        if (seq_preset[r]) begin
+          preset_count[r] <= preset_count[r] + 1;
+          preset_duty[r]  <= int'(seq_preset_duty[r*14+:14]);
+          preset_vset[r]  <= int'(seq_vset[r*10+:10]);
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Defaults
   // ---------------------------------------------------------------------------
@@ -473,6 +501,8 @@ module seqopt_harness #(
     err_vld      = '0;
     err_stale    = '0;
     frozen_lim   = 16'd256;
+    vi_vld       = 1'b1;
+    vin          = 12'd2500;
     foreach (duty[r]) duty[r] = 14'd1000;
     dt_wr        = '0;
     floor_wr     = '0;
@@ -527,6 +557,7 @@ module seqopt_harness #(
       "seq_shed":       test_seq_shed();
       "seq_fault":      test_seq_fault();
       "seq_frozen":     test_seq_frozen();
+      "seq_track":      test_seq_track();
       "dtopt_random":   test_dtopt_random();
       "dtopt_ceiling":  test_dtopt_ceiling();
       default:          fail($sformatf("unknown test '%s'", test_name));

@@ -69,14 +69,19 @@ task automatic test_seq_soft_start();
     expect_eq("regulating count", nact_of(r), n_full(r));
   end
 
-  // Disable: state at once, phases at the boundary
+  // Disable: state at once, phases at the boundary. The code holds until the
+  // next error sample and then follows it.
   step(3);
   regs_rail_en = '0;
   step();
   for (int r = 0; r < RAILS; r++) begin
     expect_eq("state after disable", state_of(r), OFF);
-    expect_eq("vset after disable", vset_of(r), 0);
+    expect_eq("vset after disable", vset_of(r), int'(target[r]));
     expect_eq("count before boundary", nact_of(r), n_full(r));
+  end
+  for (int r = 0; r < RAILS; r++) begin
+    err_sample(r, -3, 1000);
+    expect_eq("vset tracking after disable", vset_of(r), int'(target[r]) - 6);
   end
   past_boundary();
   for (int r = 0; r < RAILS; r++) expect_eq("count after disable", nact_of(r), 0);
@@ -172,8 +177,14 @@ endtask
 // ---------------------------------------------------------------------------
 // Fault latch, crowbar, clear and restart
 // ---------------------------------------------------------------------------
+// Zero-error samples while waiting, because a start needs one after a stop
 task automatic wait_restart(int r);
-  for (int i = 0; i < 18 * PERIOD && state_of(r) != SOFT_START; i++) step();
+  for (int i = 0; i < 18 * PERIOD && state_of(r) != SOFT_START; i++) begin
+    err_vld[r] = (i % 16 == 0);
+    verr[r]    = '0;
+    step();
+    err_vld[r] = 1'b0;
+  end
 endtask
 
 task automatic test_seq_fault();
@@ -204,7 +215,12 @@ task automatic test_seq_fault();
     expect_eq("state after OV", state_of(r), FAULT);
     expect_eq("crowbar after OV", int'(seq_crowbar[r]), 1);
     expect_eq("all-off after OV", int'(seq_all_off[r]), 0);
-    expect_eq("vset after OV", vset_of(r), 0);
+    begin
+      int held;
+      held = vset_of(r);
+      err_sample(r, 20, 1000);
+      expect_eq("vset held under the crowbar", vset_of(r), held);
+    end
     past_boundary();
     expect_eq("count in fault", nact_of(r), 0);
 
@@ -215,6 +231,12 @@ task automatic test_seq_fault();
     expect_eq("fault after stage in fault", int'(fault_of(r)), (1 << FLT_OV) | (1 << FLT_STAGE));
     expect_eq("crowbar with stage", int'(seq_crowbar[r]), 0);
     expect_eq("all-off with stage", int'(seq_all_off[r]), 1);
+    begin
+      int held;
+      held = vset_of(r);
+      err_sample(r, 20, 1000);
+      expect_eq("vset tracking with gates off", vset_of(r), held + 40);
+    end
 
     // An event wins over a clear in the same cycle
     fault_clr[r] = 8'hFF;
@@ -458,4 +480,96 @@ task automatic test_seq_frozen();
     expect_eq("ramp with a steady tracking error", int'(fault_of(r)), 0);
     target[r] = 10'd4;
   end
+endtask
+
+// ---------------------------------------------------------------------------
+// Set point tracking while stopped, and the compensator preset
+// ---------------------------------------------------------------------------
+function automatic int ideal_duty(int mv, int vin_code);
+  int duty;
+  if (vin_code == 0) return 16383;
+  duty = (mv * 5120 + vin_code / 2) / vin_code;
+  return (duty > 16383) ? 16383 : duty;
+endfunction
+
+// Tolerance on the ideal duty, compared after DT_LH of the first phase
+// One error sample on every rail in the same cycle
+task automatic err_sample_all(int code);
+  for (int r = 0; r < RAILS; r++) begin
+    verr[r]    = 8'(code);
+    err_vld[r] = 1'b1;
+  end
+  step();
+  err_vld = '0;
+  step(20);
+endtask
+
+task automatic expect_near(string what, int r, int got, int ideal);
+  int tol;
+  int want;
+  tol  = 2 + ideal / 250;
+  want = ideal - int'(opt_dt_lh[((r == 0) ? 0 : 4)*8+:8]);
+  if (want < 0) want = 0;
+  if (got < want - tol || got > want + tol)
+    fail($sformatf("%s is %0d, expected %0d +- %0d", what, got, want, tol));
+endtask
+
+task automatic test_seq_track();
+  int vins[3] = '{2500, 1000, 0};
+
+  for (int r = 0; r < RAILS; r++) begin
+    target[r] = 10'(600 + 100 * r);
+    slew[r]   = 8'd1;
+  end
+  step(7);
+  sync_rail_en = '1;
+  regs_rail_en = '1;
+
+  // Full-scale codes move the code by 254 mV each and hold the start
+  for (int i = 0; i < 3; i++) err_sample_all(127);
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("code after three full-scale samples", vset_of(r), 762);
+    expect_eq("state on full-scale samples", state_of(r), OFF);
+    expect_eq("presets before a start", preset_count[r], 0);
+  end
+
+  // A code inside the window lands on the output and the rail starts there
+  err_sample_all(19);
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state after an in-window sample", state_of(r), SOFT_START);
+    expect_eq("one preset", preset_count[r], 1);
+    expect_eq("code at the preset", preset_vset[r], 800);
+    expect_near("preset duty at 5 V", r, preset_duty[r], ideal_duty(800, 2500));
+  end
+
+  // Above the target the code ramps down at the slew
+  past_boundary();
+  for (int r = 0; r < RAILS; r++) expect_eq("first step down", vset_of(r), 799);
+  repeat (2) past_boundary();
+  for (int r = 0; r < RAILS; r++) expect_eq("third step down", vset_of(r), 797);
+
+  // Saturation at both ends of the DAC
+  regs_rail_en = '0;
+  step();
+  for (int i = 0; i < 4; i++) err_sample_all(-128);
+  for (int r = 0; r < RAILS; r++) expect_eq("code floor", vset_of(r), 0);
+  for (int i = 0; i < 5; i++) err_sample_all(127);
+  for (int r = 0; r < RAILS; r++) expect_eq("code ceiling", vset_of(r), 1023);
+
+  // Presets at other input voltages, a zero sample saturating
+  foreach (vins[v]) begin
+    vin = 12'(vins[v]);
+    err_sample_all(-100 + 10 * v);
+    regs_rail_en = '1;
+    step(8);
+    for (int r = 0; r < RAILS; r++) begin
+      expect_eq($sformatf("state at input code %0d", vins[v]), state_of(r), SOFT_START);
+      expect_eq($sformatf("presets at input code %0d", vins[v]), preset_count[r], v + 2);
+      expect_near($sformatf("preset duty at input code %0d", vins[v]), r, preset_duty[r],
+                  ideal_duty(preset_vset[r], vins[v]));
+    end
+    regs_rail_en = '0;
+    step();
+  end
+  vin = 12'd2500;
 endtask

@@ -1,0 +1,219 @@
+// =============================================================================
+// tests_restart.svh : starts and restarts into a charged output
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Constants
+// -----------------------------------------------------------------------------
+localparam real RESTART_LOAD_A    = 0.1;
+localparam real RESTART_BAND_V    = 30.0e-3;
+localparam real RESTART_IL_MIN_A  = -5.0;
+localparam real RESTART_TRACK_V   = 6.0e-3;
+localparam int  RESTART_SETTLE    = 200;
+localparam int  RESTART_DELAY     = 1000;
+localparam int  RESTART_HOLD      = 200;
+localparam int  RESTART_FAULT_PH  = 3;
+localparam real RESTART_NO_MIN    = 1.0e9;
+
+// -----------------------------------------------------------------------------
+// Monitor
+// -----------------------------------------------------------------------------
+bit         restart_watch;
+real        restart_il_min;
+int         restart_il_phase;
+bit         restart_crowbar_seen;
+bit         restart_fault_seen;
+bit         restart_started;
+int         restart_vset_start;
+real        restart_vout_start;
+int         restart_preset;
+real        restart_il_period;
+logic [1:0] restart_state_q;
+bit         restart_trace;
+
+initial begin
+  restart_watch = 1'b0;
+  restart_trace = $test$plusargs("RESTART_TRACE");
+end
+
+always @(posedge clk) begin
+  if (restart_watch) begin
+    for (int p = 0; p < 6; p++) begin
+      if (u_plant.il[p] < restart_il_min) begin
+        restart_il_min   = u_plant.il[p];
+        restart_il_phase = p;
+      end
+    end
+    if (u_dut.bvr_seq_crowbar[0]) restart_crowbar_seen = 1'b1;
+    if (rail_state(0) == BVR_RAIL_FAULT && restart_state_q != BVR_RAIL_FAULT)
+      restart_fault_seen = 1'b1;
+    if (!restart_started && restart_state_q == BVR_RAIL_OFF &&
+        rail_state(0) == BVR_RAIL_SOFT_START) begin
+      restart_started    = 1'b1;
+      restart_vset_start = int'(bvr_vset_code_o[9:0]);
+      restart_vout_start = u_plant.vout[0];
+    end
+    if (u_dut.bvr_seq_preset[0]) restart_preset = int'(u_dut.bvr_seq_preset_duty[13:0]);
+    if (restart_trace && u_dut.bvr_dpwm_period === 1'b1) begin
+      $display("[%0d] state %0d vset %0d duty %0d vout %.4f lowest %.2f A", cycle_count,
+               rail_state(0), bvr_vset_code_o[9:0], u_dut.bvr_comp_duty[13:0], u_plant.vout[0],
+               restart_il_period);
+      restart_il_period = RESTART_NO_MIN;
+    end
+    for (int p = 0; p < 6; p++)
+      if (u_plant.il[p] < restart_il_period) restart_il_period = u_plant.il[p];
+  end
+  restart_state_q <= rail_state(0);
+end
+
+task automatic restart_watch_begin();
+  restart_il_min       = RESTART_NO_MIN;
+  restart_il_period    = RESTART_NO_MIN;
+  restart_il_phase     = 0;
+  restart_crowbar_seen = 1'b0;
+  restart_fault_seen   = 1'b0;
+  restart_started      = 1'b0;
+  restart_vset_start   = 0;
+  restart_vout_start   = 0.0;
+  restart_preset       = 0;
+  vout_window_clear();
+  restart_watch = 1'b1;
+endtask
+
+// -----------------------------------------------------------------------------
+// Checks
+// -----------------------------------------------------------------------------
+// The output may move from its charged level to the target, so the band runs
+// from the lower of the two minus 30 mV to the higher plus 30 mV.
+task automatic restart_check(real v_from, int mv, string what);
+  real v_to;
+  real low_lim;
+  real high_lim;
+
+  restart_watch = 1'b0;
+  v_to     = 1.0e-3 * real'(mv);
+  low_lim  = ((v_from < v_to) ? v_from : v_to) - RESTART_BAND_V;
+  high_lim = ((v_from > v_to) ? v_from : v_to) + RESTART_BAND_V;
+
+  $display("[%0d] %s: output %.4f V at the start, soft start from %0d mV, vout %.4f to %.4f V",
+           cycle_count, what, restart_vout_start, restart_vset_start, vout_low[0], vout_high[0]);
+  $display("[%0d] %s: preset duty %0d ticks", cycle_count, what, restart_preset);
+  $display("[%0d] %s: lowest phase current %.2f A on phase %0d", cycle_count, what,
+           restart_il_min, restart_il_phase);
+
+  tb_check(restart_started, $sformatf("%s: soft start never began", what));
+  tb_check(!restart_fault_seen, $sformatf("%s: rail faulted", what));
+  tb_check(!restart_crowbar_seen, $sformatf("%s: crowbar fired", what));
+  tb_check(restart_il_min >= RESTART_IL_MIN_A,
+           $sformatf("%s: phase %0d current down to %.2f A", what, restart_il_phase,
+                     restart_il_min));
+  tb_check(vout_low[0] >= low_lim && vout_high[0] <= high_lim,
+           $sformatf("%s: output %.4f to %.4f V outside %.4f to %.4f V", what, vout_low[0],
+                     vout_high[0], low_lim, high_lim));
+  tb_check((1.0e-3 * real'(restart_vset_start) - restart_vout_start <= RESTART_TRACK_V) &&
+           (restart_vout_start - 1.0e-3 * real'(restart_vset_start) <= RESTART_TRACK_V),
+           $sformatf("%s: soft start from %0d mV with the output at %.4f V", what,
+                     restart_vset_start, restart_vout_start));
+  check_no_fault(0, what);
+endtask
+
+task automatic restart_wait_regulate(real v_from, int mv, string what);
+  longint limit;
+  longint distance;
+
+  distance = longint'(v_from * 1.0e3) - longint'(mv);
+  if (distance < 0) distance = -distance;
+  limit = cycle_count + (distance + 64'sd400) * PROT_PERIOD;
+  while (rail_state(0) != BVR_RAIL_REGULATE) begin
+    if (rail_state(0) == BVR_RAIL_FAULT) tb_fail($sformatf("%s: rail faulted", what));
+    if (cycle_count > limit) tb_fail($sformatf("%s: no REGULATE within %0d periods", what,
+                                               distance + 400));
+    @(posedge clk);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Restart after a fault, output left charged
+// -----------------------------------------------------------------------------
+task automatic run_restart_charged(int mv);
+  logic [31:0] data;
+  real         v_clear;
+  string       what;
+
+  what = $sformatf("restart at %0d mV", mv);
+  reset_dut(8);
+  wait_cycles(8);
+  apb_write(BVR_REG_IRQ_ENABLE, 32'h1F);
+  start_rail(0, mv);
+  set_load(0, RESTART_LOAD_A);
+  wait_periods(RESTART_SETTLE);
+  check_no_fault(0, what);
+
+  // Stage fault turns every gate off
+  inj_stage_fault[RESTART_FAULT_PH] = 1'b1;
+  wait_cycles(6);
+  inj_stage_fault[RESTART_FAULT_PH] = 1'b0;
+  wait_periods(4);
+  tb_check(rail_state(0) == BVR_RAIL_FAULT, $sformatf("%s: no fault after the stage flag", what));
+  tb_check(u_dut.bvr_seq_all_off[0] === 1'b1, $sformatf("%s: gates not all off", what));
+
+  // Clear 1 ms later, with no discharge
+  wait_periods(RESTART_DELAY);
+  v_clear = u_plant.vout[0];
+  $display("[%0d] %s: output %.4f V at the clear", cycle_count, what, v_clear);
+  restart_watch_begin();
+  apb_write(BVR_REG_FAULT0, 32'd1 << BVR_FLT_STAGE);
+  apb_write(BVR_REG_IRQ_STATUS, 32'd1);
+  apb_read(BVR_REG_FAULT0, data);
+  tb_check(data == 32'd0, $sformatf("%s: FAULT0 reads 0x%02h after the clear", what, data));
+
+  restart_wait_regulate(v_clear, mv, what);
+  wait_periods(RESTART_HOLD);
+  restart_check(v_clear, mv, what);
+endtask
+
+task automatic test_restart_800();
+  run_restart_charged(800);
+endtask
+
+task automatic test_restart_1000();
+  run_restart_charged(1000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Enable into a pre-charged output
+// -----------------------------------------------------------------------------
+task automatic run_precharged(int from_mv, int mv);
+  real   v_from;
+  string what;
+
+  what   = $sformatf("start at %0d mV into %0d mV", mv, from_mv);
+  v_from = 1.0e-3 * real'(from_mv);
+  reset_dut(8);
+  u_plant.precharge(0, v_from);
+  set_load(0, RESTART_LOAD_A);
+  wait_cycles(8);
+  apb_write(BVR_REG_IRQ_ENABLE, 32'h1F);
+  restart_watch_begin();
+  prot_enable_rail(0, mv);
+  restart_wait_regulate(v_from, mv, what);
+  wait_periods(RESTART_HOLD);
+  restart_check(v_from, mv, what);
+endtask
+
+task automatic test_precharge_500_800();
+  run_precharged(500, 800);
+endtask
+
+task automatic test_precharge_1000_600();
+  run_precharged(1000, 600);
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatch
+// -----------------------------------------------------------------------------
+`define BVR_RESTART_TESTS \
+  `BVR_TEST(restart_800) \
+  `BVR_TEST(restart_1000) \
+  `BVR_TEST(precharge_500_800) \
+  `BVR_TEST(precharge_1000_600)
