@@ -494,7 +494,8 @@ error request, so that every sample reflects the code set by the one before.
 In the first cycle of SOFT_START the sequencer pulses the rail's preset strobe
 with the duty for the starting code. The duty is formed without a divide from
 the latest input-voltage sample ``v`` (2 mV codes). With ``L`` the position of
-the leading one of ``v`` and ``i`` the seven bits below it, the table entry is
+the leading one of ``v`` and ``i`` the seven bits that follow it (zero-filled
+below bit 0), the table entry is
 ``R_i = round(2^27 / (2048 + 16 i + 8))`` and the preset is
 
 ``D = min((5 * code * R_i) >> (6 + L), 16383)``
@@ -846,6 +847,8 @@ bvr_opt_floor_lh, _hl      48 each   Live floor registers
 bvr_seq_state              2R        Rail state (section 8)
 bvr_seq_phase_on           6         Phase switching enables
 bvr_seq_nactive            3R        Active phase count per rail
+bvr_seq_preset             R         High in the first cycle of SOFT_START
+bvr_seq_preset_duty        14R       Preset duty per rail (section 8.3)
 bvr_pe_verdict_vld         1         High in the cycle a verdict is ready
 bvr_pe_verdict             2         Verdict code
 =========================  ========  ==========================================

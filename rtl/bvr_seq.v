@@ -71,19 +71,20 @@ module bvr_seq #(
   localparam integer SHIFT_BASE = 6;
   localparam [LEAD_W-1:0] LEAD_MAX = 4'd11;
 
-  reg [BVR_VIN_W-1:0] vin_q;
+  reg     [        BVR_VIN_W-1:0] vin_q;
+  reg     [           LEAD_W-1:0] lead;
+  reg     [BVR_RECIP_INDEX_W-1:0] index_q;
+  reg     [           LEAD_W-1:0] lead_q;
+  reg                             vin_zero_q;
+  reg     [      BVR_RECIP_W-1:0] recip_q;
+  reg     [                  4:0] recip_shift_q;
+  reg     [                  2:0] recip_seen_q;
+  integer                         b;
+
   // The leading one and the bits below the table index are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [BVR_VIN_W-1:0] mantissa;
+  reg     [        BVR_VIN_W-1:0] mantissa;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [LEAD_W-1:0] lead;
-  reg [BVR_RECIP_INDEX_W-1:0] index_q;
-  reg [LEAD_W-1:0] lead_q;
-  reg vin_zero_q;
-  reg [BVR_RECIP_W-1:0] recip_q;
-  reg [4:0] recip_shift_q;
-  reg [2:0] recip_seen_q;
-  integer b;
 
   always @(*) begin
     lead = {LEAD_W{1'b0}};
@@ -163,10 +164,10 @@ module bvr_seq #(
           .duty_i     (bvr_comp_duty_i[r*BVR_DUTY_W+:BVR_DUTY_W]),
           .frozen_i   (bvr_regs_err_frozen_i),
           .cause_i    (cause),
-          .recip_i    (recip_q),
+          .recip_i      (recip_q),
           .recip_shift_i(recip_shift_q),
-          .recip_vld_i(recip_seen_q[2]),
-          .dead_lh_i  (bvr_opt_dt_lh_i[FIRST*BVR_DT_W+:BVR_DT_W]),
+          .recip_vld_i  (recip_seen_q[2]),
+          .dead_lh_i    (bvr_opt_dt_lh_i[FIRST*BVR_DT_W+:BVR_DT_W]),
           .state_o    (bvr_seq_state_o[r*2+:2]),
           .vset_o     (bvr_seq_vset_o[r*BVR_VSET_W+:BVR_VSET_W]),
           .nactive_o  (bvr_seq_nactive_o[r*BVR_NACT_W+:BVR_NACT_W]),
@@ -175,7 +176,7 @@ module bvr_seq #(
           .crowbar_o  (bvr_seq_crowbar_o[r]),
           .fault_o    (bvr_seq_fault_o[r*BVR_FAULTS+:BVR_FAULTS]),
           .fault_evt_o(bvr_seq_fault_evt_o[r]),
-          .preset_o   (bvr_seq_preset_o[r]),
+          .preset_o     (bvr_seq_preset_o[r]),
           .preset_duty_o(bvr_seq_preset_duty_o[r*BVR_DUTY_W+:BVR_DUTY_W])
       );
     end

@@ -30,21 +30,21 @@ module bvr_seq_rail #(
     input wire [15:0] frozen_i,
     input wire [ 7:0] cause_i,
 
-    // Input-voltage reciprocal from bvr_seq
+    // Preset inputs from bvr_seq
     input wire [15:0] recip_i,
     input wire [ 4:0] recip_shift_i,
     input wire        recip_vld_i,
     input wire [ 7:0] dead_lh_i,
 
-    output wire [1:0] state_o,
-    output wire [9:0] vset_o,
-    output wire [2:0] nactive_o,
-    output wire       run_o,
-    output wire       all_off_o,
-    output wire       crowbar_o,
-    output wire [7:0] fault_o,
-    output wire       fault_evt_o,
-    output wire       preset_o,
+    output wire [ 1:0] state_o,
+    output wire [ 9:0] vset_o,
+    output wire [ 2:0] nactive_o,
+    output wire        run_o,
+    output wire        all_off_o,
+    output wire        crowbar_o,
+    output wire [ 7:0] fault_o,
+    output wire        fault_evt_o,
+    output wire        preset_o,
     output wire [13:0] preset_duty_o
 );
 
@@ -252,19 +252,19 @@ module bvr_seq_rail #(
   // While the rail is off, and in a fault once its gates are off, each error
   // sample moves the code by the whole error, so the code follows a charged
   // output and soft start begins there. A crowbarred rail holds its code.
-  wire                  tracking = (state_q == BVR_RAIL_OFF && state_d == BVR_RAIL_OFF) ||
-                                   (state_q == BVR_RAIL_FAULT && all_off_q);
+  wire tracking = (state_q == BVR_RAIL_OFF && state_d == BVR_RAIL_OFF) ||
+                  (state_q == BVR_RAIL_FAULT && all_off_q);
   wire signed [BVR_VSET_W+1:0] track_sum = $signed({2'b00, vset_q}) +
       $signed({{3{verr_i[BVR_ERR_W-1]}}, verr_i, 1'b0});
   wire [BVR_VSET_W-1:0] track_code = track_sum[BVR_VSET_W+1] ? {BVR_VSET_W{1'b0}} :
                                      track_sum[BVR_VSET_W]   ? {BVR_VSET_W{1'b1}} :
                                                                track_sum[BVR_VSET_W-1:0];
-  wire [8:0]            slew_next = {1'b0, slew_cnt_q} + 9'd1;
-  wire                  start_now = (state_q == BVR_RAIL_OFF) && (state_d == BVR_RAIL_SOFT_START);
+  wire [8:0] slew_next = {1'b0, slew_cnt_q} + 9'd1;
+  wire start_now = (state_q == BVR_RAIL_OFF) && (state_d == BVR_RAIL_SOFT_START);
 
   // A full-scale code only says the output is outside the window, so the
   // rail may not start while the latest sample taken while stopped is one.
-  wire                  err_full = (verr_i == 8'h7F) || (verr_i == 8'h80);
+  wire err_full = (verr_i == 8'h7F) || (verr_i == 8'h80);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,9 +297,9 @@ module bvr_seq_rail #(
   // Compensator preset
   // ---------------------------------------------------------------------------
   // Duty = vset * 5120 / vin_code, taken as (5 vset * recip) >> shift. The
-  // rail may only start once the code and the reciprocal have held for the
-  // depth of this pipeline, so the preset matches the code that soft start
-  // begins from.
+  // rail may only start once the code and the other operands have held for
+  // the depth of this pipeline, so the preset matches the code that soft
+  // start begins from.
   //
   // DT_LH of the rail's first phase is taken off the preset. A charged output
   // is usually started at light load, where the inductor current is negative
@@ -309,24 +309,25 @@ module bvr_seq_rail #(
   localparam integer RSHIFT_W = 5;
   localparam integer SCALED_W = BVR_VSET_W + 3;
   localparam integer PROD_W = SCALED_W + RECIP_W;
+  localparam integer OPERANDS_W = RECIP_W + RSHIFT_W + BVR_DT_W;
 
-  reg  [        SCALED_W-1:0] vset_scaled_q;
-  reg  [          PROD_W-1:0] prod_q;
-  reg  [      BVR_DUTY_W-1:0] preset_duty_q;
-  reg                         preset_q;
-  reg  [      BVR_VSET_W-1:0] vset_seen_q;
-  reg  [RECIP_W+RSHIFT_W+BVR_DT_W-1:0] recip_seen_q;
+  reg  [  SCALED_W-1:0] vset_scaled_q;
+  reg  [    PROD_W-1:0] prod_q;
+  reg  [BVR_DUTY_W-1:0] preset_duty_q;
+  reg                   preset_q;
+  reg  [BVR_VSET_W-1:0] vset_seen_q;
+  reg  [OPERANDS_W-1:0] operands_seen_q;
 
-  wire [RECIP_W+RSHIFT_W+BVR_DT_W-1:0] recip_now = {dead_lh_i, recip_shift_i, recip_i};
-  wire [          PROD_W-1:0] prod_shifted = prod_q >> recip_shift_i;
+  wire [OPERANDS_W-1:0] operands_now = {dead_lh_i, recip_shift_i, recip_i};
+  wire [    PROD_W-1:0] prod_shifted = prod_q >> recip_shift_i;
+  wire [BVR_DUTY_W-1:0] preset_full = (|prod_shifted[PROD_W-1:BVR_DUTY_W]) ?
+      {BVR_DUTY_W{1'b1}} : prod_shifted[BVR_DUTY_W-1:0];
+  wire [BVR_DUTY_W-1:0] dead_ext = {{(BVR_DUTY_W - BVR_DT_W) {1'b0}}, dead_lh_i};
 
   // A change seen in this cycle blocks the start at once, because the age
   // only restarts in the next one.
   assign preset_ready = (preset_age_q == PRESET_DEPTH) && track_lock_q &&
-                        (vset_q == vset_seen_q) && (recip_now == recip_seen_q);
-  wire [      BVR_DUTY_W-1:0] preset_full = (|prod_shifted[PROD_W-1:BVR_DUTY_W]) ?
-      {BVR_DUTY_W{1'b1}} : prod_shifted[BVR_DUTY_W-1:0];
-  wire [      BVR_DUTY_W-1:0] dead_ext = {{(BVR_DUTY_W - BVR_DT_W) {1'b0}}, dead_lh_i};
+                        (vset_q == vset_seen_q) && (operands_now == operands_seen_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,16 +336,16 @@ module bvr_seq_rail #(
       preset_duty_q <= {BVR_DUTY_W{1'b0}};
       preset_q      <= 1'b0;
       preset_age_q  <= 2'd0;
-      vset_seen_q   <= {BVR_VSET_W{1'b0}};
-      recip_seen_q  <= {(RECIP_W + RSHIFT_W + BVR_DT_W) {1'b0}};
+      vset_seen_q     <= {BVR_VSET_W{1'b0}};
+      operands_seen_q <= {OPERANDS_W{1'b0}};
     end else begin
       vset_scaled_q <= {3'b000, vset_q} + {1'b0, vset_q, 2'b00};
       prod_q        <= vset_scaled_q * recip_i;
       preset_duty_q <= (preset_full > dead_ext) ? preset_full - dead_ext : {BVR_DUTY_W{1'b0}};
       preset_q      <= start_now;
-      vset_seen_q   <= vset_q;
-      recip_seen_q  <= recip_now;
-      if (vset_q != vset_seen_q || recip_now != recip_seen_q || !recip_vld_i)
+      vset_seen_q     <= vset_q;
+      operands_seen_q <= operands_now;
+      if (vset_q != vset_seen_q || operands_now != operands_seen_q || !recip_vld_i)
         preset_age_q <= 2'd0;
       else if (preset_age_q != PRESET_DEPTH) preset_age_q <= preset_age_q + 2'd1;
     end
@@ -455,15 +456,15 @@ module bvr_seq_rail #(
     end
   end
 
-  assign state_o     = state_q;
-  assign vset_o      = vset_q;
-  assign nactive_o   = nact_q;
-  assign run_o       = running;
-  assign all_off_o   = all_off_q;
-  assign crowbar_o   = crowbar_q;
-  assign fault_o     = fault_q;
-  assign fault_evt_o = fault_evt_q;
-  assign preset_o    = preset_q;
+  assign state_o       = state_q;
+  assign vset_o        = vset_q;
+  assign nactive_o     = nact_q;
+  assign run_o         = running;
+  assign all_off_o     = all_off_q;
+  assign crowbar_o     = crowbar_q;
+  assign fault_o       = fault_q;
+  assign fault_evt_o   = fault_evt_q;
+  assign preset_o      = preset_q;
   assign preset_duty_o = preset_duty_q;
 
 endmodule

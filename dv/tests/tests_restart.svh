@@ -27,6 +27,7 @@ bit         restart_started;
 int         restart_vset_start;
 real        restart_vout_start;
 int         restart_preset;
+real        restart_il_ramp;
 real        restart_il_period;
 logic [1:0] restart_state_q;
 bit         restart_trace;
@@ -53,6 +54,8 @@ always @(posedge clk) begin
       restart_vset_start = int'(bvr_vset_code_o[9:0]);
       restart_vout_start = u_plant.vout[0];
     end
+    if (restart_state_q == BVR_RAIL_SOFT_START && rail_state(0) == BVR_RAIL_REGULATE)
+      restart_il_ramp = restart_il_min;
     if (u_dut.bvr_seq_preset[0]) restart_preset = int'(u_dut.bvr_seq_preset_duty[13:0]);
     if (restart_trace && u_dut.bvr_dpwm_period === 1'b1) begin
       $display("[%0d] state %0d vset %0d duty %0d vout %.4f lowest %.2f A", cycle_count,
@@ -76,6 +79,7 @@ task automatic restart_watch_begin();
   restart_vset_start   = 0;
   restart_vout_start   = 0.0;
   restart_preset       = 0;
+  restart_il_ramp      = RESTART_NO_MIN;
   vout_window_clear();
   restart_watch = 1'b1;
 endtask
@@ -98,8 +102,8 @@ task automatic restart_check(real v_from, int mv, string what);
   $display("[%0d] %s: output %.4f V at the start, soft start from %0d mV, vout %.4f to %.4f V",
            cycle_count, what, restart_vout_start, restart_vset_start, vout_low[0], vout_high[0]);
   $display("[%0d] %s: preset duty %0d ticks", cycle_count, what, restart_preset);
-  $display("[%0d] %s: lowest phase current %.2f A on phase %0d", cycle_count, what,
-           restart_il_min, restart_il_phase);
+  $display("[%0d] %s: lowest phase current %.2f A up to REGULATE, %.2f A on phase %0d overall",
+           cycle_count, what, restart_il_ramp, restart_il_min, restart_il_phase);
 
   tb_check(restart_started, $sformatf("%s: soft start never began", what));
   tb_check(!restart_fault_seen, $sformatf("%s: rail faulted", what));
@@ -146,7 +150,13 @@ task automatic run_restart_charged(int mv);
   apb_write(BVR_REG_IRQ_ENABLE, 32'h1F);
   start_rail(0, mv);
   set_load(0, RESTART_LOAD_A);
+
+  // The same window after a start from 0 V, for comparison only
+  restart_watch_begin();
   wait_periods(RESTART_SETTLE);
+  restart_watch = 1'b0;
+  $display("[%0d] %s: lowest phase current %.2f A on phase %0d after the first start", cycle_count,
+           what, restart_il_min, restart_il_phase);
   check_no_fault(0, what);
 
   // Stage fault turns every gate off
