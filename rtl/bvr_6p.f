@@ -19,6 +19,9 @@ rtl/bvr_pwrest_mul.v
 rtl/bvr_pwrest_stat.v
 rtl/bvr_pwrest.v
 rtl/bvr_regs_rail.v
+rtl/bvr_regs_apb.v
+rtl/bvr_regs_cfg.v
+rtl/bvr_regs_status.v
 rtl/bvr_regs.v
 rtl/bvr_top.v
 rtl/bvr_vrc_6p.v

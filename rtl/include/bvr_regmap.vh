@@ -92,6 +92,33 @@ localparam [11:0] BVR_REG_OC_CNT      = 12'h330;
 localparam [11:0] BVR_REG_SHOOT_CNT   = 12'h334;
 
 // -----------------------------------------------------------------------------
+// Global configuration words, in register-block storage order
+// -----------------------------------------------------------------------------
+localparam integer BVR_GLOBALS             = 21;
+localparam integer BVR_GLOBAL_CTRL         = 0;
+localparam integer BVR_GLOBAL_PWM_CFG      = 1;
+localparam integer BVR_GLOBAL_COMP_CLAMP   = 2;
+localparam integer BVR_GLOBAL_PROT_OC      = 3;
+localparam integer BVR_GLOBAL_PROT_VOLT    = 4;
+localparam integer BVR_GLOBAL_SHARE        = 5;
+localparam integer BVR_GLOBAL_DT_CFG       = 6;
+localparam integer BVR_GLOBAL_ERR_RANGE    = 7;
+localparam integer BVR_GLOBAL_ERR_CFG      = 8;
+localparam integer BVR_GLOBAL_ERR_FROZEN   = 9;
+localparam integer BVR_GLOBAL_IPH_RANGE    = 10;
+localparam integer BVR_GLOBAL_IPH_CFG      = 11;
+localparam integer BVR_GLOBAL_VIN_RANGE    = 12;
+localparam integer BVR_GLOBAL_VIN_CFG      = 13;
+localparam integer BVR_GLOBAL_IIN_RANGE    = 14;
+localparam integer BVR_GLOBAL_IIN_CFG      = 15;
+localparam integer BVR_GLOBAL_OPT_CTRL     = 16;
+localparam integer BVR_GLOBAL_OPT_SETTLE   = 17;
+localparam integer BVR_GLOBAL_PE_CFG       = 18;
+localparam integer BVR_GLOBAL_PE_VAR_INIT  = 19;
+localparam integer BVR_GLOBAL_PE_LIMITS    = 20;
+localparam integer BVR_RAIL_WORDS          = 14;
+
+// -----------------------------------------------------------------------------
 // Reset values
 // -----------------------------------------------------------------------------
 localparam [31:0] BVR_ID_VALUE         = 32'h4256_5243;
