@@ -621,15 +621,15 @@ completes in the boundary cycle goes live at the following boundary. Reads
 return the shadow value, and ``STATUS.UPDATE_PENDING`` is set from a shadow
 write until it goes live. Coefficient writes do not set it, because they have
 their own commit. ``IRQ_ENABLE``, ``LEARN_SEL``, the write-one-to-clear
-registers, ``COMMIT`` and ``CNT_CLEAR`` act at once. A ``COMMIT`` write while a
-commit is armed is ignored.
-
-Where a software clear and a hardware set of one status or fault bit meet in one
-cycle, the set wins. Where a software ``FLOOR`` write and a shoot-through raise
-meet at one boundary, the order of section 9 applies.
+registers, ``COMMIT`` and ``CNT_CLEAR`` act at once. A read returns a status
+or counter value as it stood in its setup cycle, except ``LEARN`` (below).
 
 The interrupt output comes from a flop and is high in the cycle after the event
 that sets an enabled ``IRQ_STATUS`` bit.
+
+``CNT_CLEAR`` clears ``REJ_CNT``, ``OC_CNT`` and ``SHOOT_CNT``. ``OPT_DECISIONS``
+counts from reset and saturates, and ``CNT_CLEAR`` leaves it unchanged. Every
+counter saturates at 65,535.
 
 ``LEARN`` follows a ``LEARN_SEL`` write without a wait state, so a read right
 after the write returns the newly selected entry. ``PE_STATUS`` latches the
@@ -639,14 +639,55 @@ value that changes once per group, so software reads HI, LO and HI again and
 retries when HI moved. A write to ``PE_VAR_INIT`` reloads ``V`` in the first
 cycle after the boundary at which it goes live.
 
-12.2 Map
+12.2 Requests meeting on one register
+-------------------------------------
+
+The table below gives the outcome wherever a software access and a hardware
+update, or two software requests, meet on one register or one boundary.
+
+================================  ============================================================
+Meeting                           Outcome
+================================  ============================================================
+``IRQ_STATUS`` clear and set      A write of one and a new event of the same bit in one cycle
+                                  leave the bit set.
+``FAULTr`` clear and set          As for ``IRQ_STATUS``, the set wins.
+``CNT_CLEAR`` and a count         A clear and a counted event in one cycle leave the counter
+                                  at 1.
+Two shadow writes                 The later of two writes in one period goes live.
+Write in the boundary cycle       The write goes live at the following boundary, and
+                                  ``UPDATE_PENDING`` stays set until then.
+``DT_CMD`` across a boundary      A value written before a boundary is loaded there, and a
+                                  second value completing in the boundary cycle is loaded at
+                                  the next boundary.
+``COMMIT`` while pending          A second commit before the boundary is absorbed, and one
+                                  copy is armed at the boundary.
+``COMMIT`` while arming or armed  A commit completing in the cycle that arms a pending commit,
+                                  or while one is armed, is ignored. The copy takes the shadow
+                                  bank as it stands at the copy.
+Coefficient write and commit      A coefficient written while a commit is pending or armed is
+                                  copied if it lands before the copy (section 6.3).
+``IRQ_ENABLE`` write and a set    An enable written in the cycle its status bit is set raises
+                                  the interrupt output in the next cycle.
+Store loads at one boundary       ``DT_CMD`` and ``FLOOR`` writes meeting an optimizer move or
+                                  a band load follow the order of section 9.
+``FLOOR`` write and raise         The floor of each backed-off edge becomes the larger of the
+                                  written value (saturated at 205) and the live value before
+                                  the boundary plus ``BACKOFF``. The live value is clamped to
+                                  the written floor, backed off by ``BACKOFF`` and clamped to
+                                  the new floor.
+``PE_VAR_INIT`` and ``V``         When the reload and a clean group's update of ``V`` fall in
+                                  one cycle, the reload wins and ``V`` reads ``VAR_INIT``.
+================================  ============================================================
+
+12.3 Map
 --------
 
 The registers are listed below. Rail registers sit at ``0x100 + 0x40 r`` plus the
 offset given. Phase registers sit at their base plus ``4 p``. In the six-phase
 build every rail-1 register (``FAULT1``, the rail-1 block, the rail-1 table
 entries and ``REJ_CNT`` of channel 1) is unmapped, and rail-1 bits of shared
-registers read 0.
+registers read 0. The C register header ``sw/bvr_regs.h`` gives the same map,
+fields and reset values for software.
 
 ==========  ================  ======  ===========  ==============================================
 Address     Name              Access  Reset        Fields
@@ -711,10 +752,10 @@ Address     Name              Access  Reset        Fields
 +0x04       SHED              RW      0x400000     [2:0] FORCE_N, [8] AUTO, [23:16] DWELL periods
 +0x08       SHED_THR          RW      0x00640096   [9:0] ADD_THR, [25:16] SHED_THR (100 mA)
 +0x0C       ERR_BAND          RW      0x0A         [7:0] error band in codes
-+0x10       COEF01            RW      bank         [15:0] B0, [31:16] B1
-+0x14       COEF23            RW      bank         [15:0] B2, [31:16] A1
-+0x18       COEF45            RW      bank         [15:0] A2, [31:16] A3
-+0x1C       COEF_SHIFT        RW      bank         [4:0] SHIFT
++0x10       COEF01            RW      0x7E9CBF87   [15:0] B0, [31:16] B1
++0x14       COEF23            RW      0x0003C1D9   [15:0] B2, [31:16] A1
++0x18       COEF45            RW      0x0000FFFF   [15:0] A2, [31:16] A3
++0x1C       COEF_SHIFT        RW      0x1          [4:0] SHIFT
 +0x20       BAND_THR01        RW      0x015E0096   [12:0] THR1, [28:16] THR2 (100 mA)
 +0x24       BAND_THR2H        RW      0x00140258   [12:0] THR3, [28:16] HYST
 +0x28       DUTY              RO      0            [13:0] duty command, [17:16] load band
@@ -729,8 +770,8 @@ Address     Name              Access  Reset        Fields
 0x334 + 4p  SHOOT_CNT         RO      0            [15:0] shoot-through events of phase p
 ==========  ================  ======  ===========  ==============================================
 
-The reset bank of the coefficient registers is the one of section 6.3 and is
-listed in the C register header.
+The coefficient reset values are the six-phase bank of section 6.3, used by
+every rail of both builds.
 
 13. Reset
 =========

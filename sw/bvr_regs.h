@@ -330,7 +330,7 @@
 #define BVR_FIELD_SET(name, value)    (((uint32_t)(value) << name##_SHIFT) & name##_MASK)
 
 /* -----------------------------------------------------------------------------
- * Reset values (the coefficient bank resets to the compensator's design values)
+ * Reset values
  * ----------------------------------------------------------------------------- */
 #define BVR_CTRL_RESET_6P             0x00000001u
 #define BVR_CTRL_RESET_4P2            0x00000003u
@@ -353,6 +353,10 @@
 #define BVR_SHED_RESET                0x00400000u
 #define BVR_SHED_THR_RESET            0x00640096u
 #define BVR_ERR_BAND_RESET            0x0000000Au
+#define BVR_COEF01_RESET              0x7E9CBF87u
+#define BVR_COEF23_RESET              0x0003C1D9u
+#define BVR_COEF45_RESET              0x0000FFFFu
+#define BVR_COEF_SHIFT_RESET          0x00000001u
 #define BVR_BAND_THR01_RESET          0x015E0096u
 #define BVR_BAND_THR2H_RESET          0x00140258u
 #define BVR_DT_LIVE_RESET             0x0000CDCDu
