@@ -104,6 +104,11 @@ def build_command(root, build, obj_dir, jobs):
         sources = glob.glob(os.path.join(root, folder, "*.sv"))
         sources += glob.glob(os.path.join(root, folder, "*.v"))
         command += [os.path.relpath(name, root) for name in packages_first(sources)]
+
+    # DPI-C sources beside the unit testbench, built against the software header
+    c_sources = sorted(glob.glob(os.path.join(root, folder, "*.c")))
+    if c_sources:
+        command += c_sources + ["-CFLAGS", "-I" + os.path.join(root, "sw")]
     return command, f"tb_{unit}"
 
 
