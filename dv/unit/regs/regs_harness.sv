@@ -11,6 +11,8 @@ module regs_harness #(
     output logic failed
 );
 
+  `include "bvr_defs.vh"
+  `include "bvr_regmap.vh"
   `include "bvr_coef_reset.vh"
 
   typedef enum int {
@@ -45,6 +47,8 @@ module regs_harness #(
   logic [RAILS*8-1:0]    seq_fault = '0;
   logic [RAILS-1:0]      seq_fault_evt = '0;
   logic [RAILS-1:0]      commit_done = '0;
+  logic [RAILS-1:0]      commit_auto;
+  bit                    commit_answer = 1'b0;
   logic [RAILS*14-1:0]   comp_duty = '0;
   logic [RAILS*13-1:0]   prot_irail = '0;
   logic [15:0]           oc_cnt = '0;
@@ -168,7 +172,7 @@ module regs_harness #(
       .bvr_seq_nactive_i      (seq_nactive),
       .bvr_seq_fault_i        (seq_fault),
       .bvr_seq_fault_evt_i    (seq_fault_evt),
-      .bvr_comp_commit_done_i (commit_done),
+      .bvr_comp_commit_done_i (commit_done | commit_auto),
       .bvr_comp_duty_i        (comp_duty),
       .bvr_prot_irail_i       (prot_irail),
       .bvr_prot_oc_cnt_i      (oc_cnt),
@@ -946,6 +950,99 @@ module regs_harness #(
     end
   endtask
 
+  // Requests meeting on one register
+  task automatic commit_done_pulse(int rail);
+    @(negedge clk);
+    commit_done[rail] = 1'b1;
+    @(negedge clk);
+    commit_done[rail] = 1'b0;
+  endtask
+
+  task automatic test_races();
+    logic [31:0] rdata;
+    bit slverr;
+
+    // Two commits while pending arm one copy
+    reg_write(12'h020, 32'h1);
+    reg_write(12'h020, 32'h1);
+    reg_expect(12'h00C, 32'h0002_0000);
+    period_strobe();
+    check(commit[0] === 1'b1, "commit not armed at the boundary");
+    commit_done_pulse(0);
+    check(commit === '0, "commit held after done");
+    reg_expect(12'h020, 32'h0);
+    period_strobe();
+    check(commit === '0, "a second copy armed from a commit written while pending");
+
+    // A commit completing in the arming cycle is absorbed
+    reg_write(12'h020, 32'h1);
+    apb_xfer(1'b1, 12'h020, 32'h1, 4'hF, rdata, slverr, 1'b1);
+    check(!slverr && commit[0] === 1'b1, "commit not armed when written again in the arming cycle");
+    commit_done_pulse(0);
+    reg_expect(12'h020, 32'h0);
+    period_strobe();
+    check(commit === '0, "commit written in the arming cycle armed again");
+
+    // A commit while armed is ignored, and a shadow write reaches the bank output at once
+    reg_write(12'h020, 32'h1);
+    period_strobe();
+    reg_write(12'h110, 32'h0BAD_F00D);
+    model[12'h110] = 32'h0BAD_F00D;
+    reg_write(12'h020, 32'h1);
+    check(commit[0] === 1'b1 && coef[31:0] === 32'h0BAD_F00D, "armed commit or shadow bank");
+    commit_done_pulse(0);
+    reg_expect(12'h020, 32'h0);
+    period_strobe();
+    check(commit === '0, "commit written while armed armed again");
+
+    // Enable written in the cycle a source sets its status bit: line high in the next cycle
+    fork
+      apb_xfer(1'b1, 12'h014, 32'h10, 4'hF, rdata, slverr);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        rej_evt = 1'b1;
+        @(negedge clk);
+        rej_evt = 1'b0;
+        check(irq === 1'b1, "interrupt not high after enable and set in one cycle");
+      end
+    join
+    reg_write(12'h010, 32'h10);
+    reg_write(12'h014, 32'h0);
+    model[12'h014] = 32'h0;
+    @(negedge clk);
+    check(irq === 1'b0, "interrupt held after clear");
+
+    // DT_CMD written before a boundary and again in the boundary cycle: the
+    // first value goes at this boundary and the second at the next
+    reg_write(12'h230, 32'h0000_6464);
+    fork
+      apb_xfer(1'b1, 12'h230, 32'h0000_5050, 4'hF, rdata, slverr, 1'b1);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        #0.1;
+        check(dt_wr[4] === 1'b1 && dt_lh[4*8+:8] === 8'h64 && dt_hl[4*8+:8] === 8'h64,
+              "first DT_CMD value not handed over at the boundary");
+      end
+    join
+    model[12'h230] = 32'h0000_5050;
+    #0.1;
+    check(dt_wr === '0, "dead-time pulse outside the boundary");
+    @(negedge clk);
+    period = 1'b1;
+    #0.1;
+    check(dt_wr[4] === 1'b1 && dt_lh[4*8+:8] === 8'h50 && dt_hl[4*8+:8] === 8'h50,
+          "DT_CMD written in the boundary cycle not handed over at the next boundary");
+    @(negedge clk);
+    period = 1'b0;
+    period_strobe();
+    check(dt_wr === '0, "dead-time pulse repeated");
+    reg_expect(12'h00C, 32'h0);
+    check_live("races");
+    check_direct("races");
+  endtask
+
   // Read-only views of unit outputs
   task automatic test_ro_views();
     for (int n = 0; n < 20; n++) begin
@@ -1087,6 +1184,8 @@ module regs_harness #(
     check_live("after reset in traffic");
   endtask
 
+`include "regs_header.svh"
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1106,6 +1205,9 @@ module regs_harness #(
       "ro_views":     test_ro_views();
       "learn_sel":    test_learn_sel();
       "reset_access": test_reset_access();
+      "races":        test_races();
+      "header_map":   test_header_map();
+      "sw_program":   test_sw_program();
       default:        check(0, {"unknown test ", test_name});
     endcase
     failed = (errors != 0);
