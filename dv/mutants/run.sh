@@ -27,7 +27,7 @@ run_case() {
 
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$dir/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$dir/"
 
   # A line that moved is found again by its exact text.
   if [[ -n $file ]]; then
