@@ -489,6 +489,7 @@ module tb_top;
   // Protection and register tests, left out with BVR_NO_PROT_TESTS
 `ifndef BVR_NO_PROT_TESTS
 `include "tests_prot.svh"
+`include "tests_regs.svh"
 `endif
 
   // ---------------------------------------------------------------------------
@@ -557,6 +558,7 @@ module tb_top;
   `BVR_LOOP_TESTS
 `ifndef BVR_NO_PROT_TESTS
   `BVR_PROT_TESTS
+  `BVR_REGS_TESTS
 `endif
 
 endmodule
