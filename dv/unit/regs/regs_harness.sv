@@ -1186,6 +1186,71 @@ module regs_harness #(
 
 `include "regs_header.svh"
 
+  // Reset asserted at a random point of back-to-back random traffic. The
+  // master samples PREADY on falling edges, so reset is asserted just after a
+  // rising edge and the model is cleared only after the transfer that ended
+  // at that edge has been recorded. A transfer in flight completes after the
+  // release and counts as written after the reset.
+  task automatic test_reset_traffic();
+    logic [11:0] writable[$];
+    access_e     access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    logic [31:0] rdata;
+    bit          slverr;
+
+    for (int a = 0; a < 12'h400; a += 4) begin
+      spec(12'(a), access, reset, mask);
+      if (access == RW || access == RWI) writable.push_back(12'(a));
+    end
+
+    for (int round = 0; round < 6; round++) begin
+      int cut = $urandom_range(10, 400);
+      fork
+        for (int n = 0; n < 200; n++) begin
+          logic [11:0] addr = writable[$urandom_range(writable.size() - 1)];
+          spec(addr, access, reset, mask);
+          if ($urandom_range(1) != 0) begin
+            logic [31:0] data = $urandom;
+            logic [3:0] strb = 4'($urandom);
+            apb_xfer(1'b1, addr, data, strb, rdata, slverr);
+            check(!slverr, $sformatf("write 0x%03h PSLVERR", addr));
+            model[addr] = merge(addr, shadow(addr), data, strb, mask);
+          end else begin
+            apb_xfer(1'b0, addr, '0, '0, rdata, slverr);
+            check(!slverr && rdata === shadow(addr),
+                  $sformatf("read 0x%03h around a reset: got 0x%08h, expected 0x%08h", addr, rdata,
+                            shadow(addr)));
+          end
+        end
+        begin
+          repeat (cut) @(posedge clk);
+          #0.3;
+          rst_n = 1'b0;
+          @(negedge clk);
+          #0.3;
+          model.delete();
+          repeat ($urandom_range(1, 4)) @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+
+      // Every register as the model holds it after the reset and later writes
+      for (int a = 0; a < 12'h400; a += 4) begin
+        spec(12'(a), access, reset, mask);
+        if (access != NONE && access != RO) begin
+          apb_xfer(1'b0, 12'(a), '0, '0, rdata, slverr);
+          check(!slverr && rdata === shadow(12'(a)),
+                $sformatf("round %0d, 0x%03h after the reset: got 0x%08h, expected 0x%08h", round, a,
+                          rdata, shadow(12'(a))));
+        end
+      end
+      period_strobe();
+      check_live($sformatf("reset in traffic, round %0d", round));
+      check_direct($sformatf("reset in traffic, round %0d", round));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1206,6 +1271,7 @@ module regs_harness #(
       "learn_sel":    test_learn_sel();
       "reset_access": test_reset_access();
       "races":        test_races();
+      "reset_traffic": test_reset_traffic();
       "header_map":   test_header_map();
       "sw_program":   test_sw_program();
       default:        check(0, {"unknown test ", test_name});
