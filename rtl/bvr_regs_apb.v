@@ -21,26 +21,26 @@ module bvr_regs_apb #(
     output wire        bvr_pslverr_o,
 
     // Write side
-    output wire                         write_o,
-    output wire [                 31:0] strobe_mask_o,
-    output wire [          GLOBALS-1:0] wsel_global_o,
-    output wire [  RAILS*RAIL_SELS-1:0] wsel_rail_o,
-    output wire [                  5:0] wsel_dt_cmd_o,
-    output wire [                  5:0] wsel_floor_o,
-    output wire [            RAILS-1:0] wsel_fault_o,
-    output wire                         wsel_irq_status_o,
-    output wire                         wsel_irq_enable_o,
-    output wire                         wsel_commit_o,
-    output wire                         wsel_cnt_clear_o,
-    output wire                         wsel_learn_sel_o,
+    output wire                       write_o,
+    output wire [               31:0] strobe_mask_o,
+    output wire [        GLOBALS-1:0] wsel_global_o,
+    output wire [RAILS*RAIL_SELS-1:0] wsel_rail_o,
+    output wire [                5:0] wsel_dt_cmd_o,
+    output wire [                5:0] wsel_floor_o,
+    output wire [          RAILS-1:0] wsel_fault_o,
+    output wire                       wsel_irq_status_o,
+    output wire                       wsel_irq_enable_o,
+    output wire                       wsel_commit_o,
+    output wire                       wsel_cnt_clear_o,
+    output wire                       wsel_learn_sel_o,
 
     // Stored words and rail banks
-    input wire [       GLOBALS*32-1:0] global_shadow_i,
+    input wire [     GLOBALS*32-1:0] global_shadow_i,
     input wire [              191:0] dt_cmd_shadow_i,
     input wire [              191:0] floor_shadow_i,
-    input wire [  RAILS*RAIL_SELS-1:0] rail_hit_i,
-    input wire [            RAILS-1:0] rail_read_only_hit_i,
-    input wire [         RAILS*32-1:0] rail_read_word_i,
+    input wire [RAILS*RAIL_SELS-1:0] rail_hit_i,
+    input wire [          RAILS-1:0] rail_read_only_hit_i,
+    input wire [       RAILS*32-1:0] rail_read_word_i,
 
     // Status and event words
     input wire [     31:0] status_word_i,
@@ -173,23 +173,23 @@ module bvr_regs_apb #(
   // ===========================================================================
   // Address decode and read mux
   // ===========================================================================
-  reg     [    GLOBALS-1:0] hit_global;
-  reg     [ BVR_PHASES-1:0] hit_dt_cmd;
-  reg     [ BVR_PHASES-1:0] hit_floor;
-  reg     [      RAILS-1:0] hit_fault;
-  reg                       hit_irq_status;
-  reg                       hit_irq_enable;
-  reg                       hit_commit;
-  reg                       hit_cnt_clear;
-  reg                       hit_learn_sel;
-  reg                       hit_learn;
-  reg                       hit_read_only;
-  reg     [           31:0] read_word;
+  reg     [   GLOBALS-1:0] hit_global;
+  reg     [BVR_PHASES-1:0] hit_dt_cmd;
+  reg     [BVR_PHASES-1:0] hit_floor;
+  reg     [     RAILS-1:0] hit_fault;
+  reg                      hit_irq_status;
+  reg                      hit_irq_enable;
+  reg                      hit_commit;
+  reg                      hit_cnt_clear;
+  reg                      hit_learn_sel;
+  reg                      hit_learn;
+  reg                      hit_read_only;
+  reg     [          31:0] read_word;
 
-  wire    [     WSEL_W-1:0] hit_write;
-  wire                      mapped;
-  integer                   i;
-  integer                   r;
+  wire    [    WSEL_W-1:0] hit_write;
+  wire                     mapped;
+  integer                  i;
+  integer                  r;
 
   always @* begin
     hit_global     = {GLOBALS{1'b0}};

@@ -10,15 +10,15 @@ module bvr_regs_cfg #(
     input wire rst_n,
 
     // Write side
-    input wire [          31:0] pwdata_i,
-    input wire [          31:0] strobe_mask_i,
-    input wire                  write_i,
-    input wire [   GLOBALS-1:0] wsel_global_i,
-    input wire [           5:0] wsel_dt_cmd_i,
-    input wire [           5:0] wsel_floor_i,
-    input wire                  wsel_learn_sel_i,
-    input wire [     RAILS-1:0] rail_boundary_write_i,
-    input wire                  period_i,
+    input wire [       31:0] pwdata_i,
+    input wire [       31:0] strobe_mask_i,
+    input wire               write_i,
+    input wire [GLOBALS-1:0] wsel_global_i,
+    input wire [        5:0] wsel_dt_cmd_i,
+    input wire [        5:0] wsel_floor_i,
+    input wire               wsel_learn_sel_i,
+    input wire [  RAILS-1:0] rail_boundary_write_i,
+    input wire               period_i,
 
     // Stored words
     output wire [GLOBALS*32-1:0] global_shadow_o,
