@@ -490,6 +490,7 @@ module tb_top;
 `ifndef BVR_NO_PROT_TESTS
 `include "tests_prot.svh"
 `include "tests_restart.svh"
+`include "tests_regs.svh"
 `endif
 
   // ---------------------------------------------------------------------------
@@ -559,6 +560,7 @@ module tb_top;
 `ifndef BVR_NO_PROT_TESTS
   `BVR_PROT_TESTS
   `BVR_RESTART_TESTS
+  `BVR_REGS_TESTS
 `endif
 
 endmodule
