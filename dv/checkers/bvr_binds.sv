@@ -94,6 +94,46 @@ bind bvr_top bvr_comp_ref #(
     .bvr_comp_duty_vld(bvr_comp_duty_vld)
 );
 
+bind bvr_top bvr_opt_ref #(
+    .RAILS(RAILS)
+) u_opt_ref (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .bvr_gate_hs_o     (bvr_gate_hs_o),
+    .bvr_gate_ls_o     (bvr_gate_ls_o),
+    .bvr_fine_hs_o     (bvr_fine_hs_o),
+    .bvr_fine_ls_o     (bvr_fine_ls_o),
+    .bvr_err_vld_i     (bvr_err_vld_i),
+    .bvr_err_data_i    (bvr_err_data_i),
+    .bvr_vin_req_o     (bvr_vin_req_o),
+    .bvr_vin_vld_i     (bvr_vin_vld_i),
+    .bvr_vin_data_i    (bvr_vin_data_i),
+    .bvr_iin_req_o     (bvr_iin_req_o),
+    .bvr_iin_vld_i     (bvr_iin_vld_i),
+    .bvr_iin_data_i    (bvr_iin_data_i),
+    .bvr_shoot_i       (bvr_shoot_i),
+    .bvr_psel_i        (bvr_psel_i),
+    .bvr_penable_i     (bvr_penable_i),
+    .bvr_pwrite_i      (bvr_pwrite_i),
+    .bvr_paddr_i       (bvr_paddr_i),
+    .bvr_pwdata_i      (bvr_pwdata_i),
+    .bvr_pstrb_i       (bvr_pstrb_i),
+    .bvr_prdata_o      (bvr_prdata_o),
+    .bvr_pready_o      (bvr_pready_o),
+    .bvr_pslverr_o     (bvr_pslverr_o),
+    .bvr_dpwm_period   (bvr_dpwm_period),
+    .bvr_dpwm_latch    (bvr_dpwm_latch),
+    .bvr_opt_dt_lh     (bvr_opt_dt_lh),
+    .bvr_opt_dt_hl     (bvr_opt_dt_hl),
+    .bvr_opt_floor_lh  (bvr_opt_floor_lh),
+    .bvr_opt_floor_hl  (bvr_opt_floor_hl),
+    .bvr_seq_state     (bvr_seq_state),
+    .bvr_seq_nactive   (bvr_seq_nactive),
+    .bvr_seq_phase_on  (bvr_seq_phase_on),
+    .bvr_pe_verdict_vld(bvr_pe_verdict_vld),
+    .bvr_pe_verdict    (bvr_pe_verdict)
+);
+
 // -----------------------------------------------------------------------------
 // Unit checkers without a bind of their own
 // -----------------------------------------------------------------------------

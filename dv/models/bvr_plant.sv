@@ -203,22 +203,31 @@ module bvr_plant #(
     return energy * F_SW;
   endfunction
 
-  // Lowest input power over the dead-time grid for a rail, taken from the
-  // present input power minus the dead-time loss at the dead times last seen.
-  function automatic real pin_min_grid(int rail, real rail_amps, int nactive);
-    real now_loss;
+  // Dead-time loss of a rail (W) at the dead times last seen at the gates
+  function automatic real dt_loss_seen(int rail, real rail_amps, int nactive);
+    real loss;
+    real amps;
+    loss = 0.0;
+    amps = rail_amps / real'(nactive);
+    for (int p = 0; p < PHASES; p++) begin
+      if (rail_of[p] != rail || dt_lh_seen[p] < 0) continue;
+      loss += phase_dt_power(p, dt_lh_seen[p], dt_hl_seen[p], amps, vin, vout[rail]);
+    end
+    return loss;
+  endfunction
+
+  // Lowest dead-time loss of a rail (W) over the grid, each edge on its own
+  function automatic real dt_loss_min(int rail, real rail_amps, int nactive);
     real best_loss;
     real best_lh;
     real best_hl;
     real loss;
     real amps;
 
-    now_loss  = 0.0;
     best_loss = 0.0;
     amps      = rail_amps / real'(nactive);
     for (int p = 0; p < PHASES; p++) begin
       if (rail_of[p] != rail || dt_lh_seen[p] < 0) continue;
-      now_loss += phase_dt_power(p, dt_lh_seen[p], dt_hl_seen[p], amps, vin, vout[rail]);
       best_lh = 1.0e9;
       best_hl = 1.0e9;
       for (int dt = DT_GRID_MIN; dt <= DT_GRID_MAX; dt++) begin
@@ -230,7 +239,33 @@ module bvr_plant #(
       best_loss += best_lh + best_hl - phase_dt_power(p, DT_GRID_MAX, DT_GRID_MAX, amps, vin,
                                                       vout[rail]);
     end
-    return pin - now_loss + best_loss;
+    return best_loss;
+  endfunction
+
+  // Best dead time of one edge over the grid (ticks)
+  function automatic int dt_best(int phase, bit high_to_low, real rail_amps, int nactive);
+    real best;
+    real loss;
+    int  at;
+    real amps;
+    amps = rail_amps / real'(nactive);
+    best = 1.0e9;
+    at   = DT_GRID_MAX;
+    for (int dt = DT_GRID_MIN; dt <= DT_GRID_MAX; dt++) begin
+      loss = high_to_low ? phase_dt_power(phase, DT_GRID_MAX, dt, amps, vin, vout[rail_of[phase]]) :
+                           phase_dt_power(phase, dt, DT_GRID_MAX, amps, vin, vout[rail_of[phase]]);
+      if (loss < best) begin
+        best = loss;
+        at   = dt;
+      end
+    end
+    return at;
+  endfunction
+
+  // Lowest input power over the dead-time grid for a rail, taken from the
+  // present input power minus the dead-time loss at the dead times last seen.
+  function automatic real pin_min_grid(int rail, real rail_amps, int nactive);
+    return pin - dt_loss_seen(rail, rail_amps, nactive) + dt_loss_min(rail, rail_amps, nactive);
   endfunction
 
   // ---------------------------------------------------------------------------

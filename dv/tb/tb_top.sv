@@ -27,6 +27,8 @@
 `include "bvr_protect_chk.sv"
 `include "bvr_seq_chk.sv"
 `include "bvr_dtopt_chk.sv"
+`include "bvr_opt_chk.sv"
+`include "bvr_opt_ref.sv"
 `include "bvr_binds.sv"
 `endif
 
@@ -485,6 +487,7 @@ module tb_top;
   endtask
 
 `include "tests_loop.svh"
+`include "tests_opt.svh"
 
   // Protection and register tests, left out with BVR_NO_PROT_TESTS
 `ifndef BVR_NO_PROT_TESTS
@@ -555,6 +558,7 @@ module tb_top;
 
   `BVR_TEST(smoke)
   `BVR_LOOP_TESTS
+  `BVR_OPT_TESTS
 `ifndef BVR_NO_PROT_TESTS
   `BVR_PROT_TESTS
 `endif
