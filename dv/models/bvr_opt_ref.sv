@@ -299,6 +299,8 @@ module bvr_opt_ref #(
   bit [11:0] cur_members;
   int        set_a[Edges];
   int        set_b[Edges];
+  longint    after_period;
+  int        after_value[Edges];
   longint    b_from;
   bit        aborted;
 
@@ -645,11 +647,20 @@ module bvr_opt_ref #(
     int        backoff;
     int        raise;
     int        value;
+    int        old_a  [Edges];
+    int        old_b  [Edges];
+    bit [11:0] members;
+    bit [11:0] touched;
+    bit        any;
 
     start   = boundary_at[slot(n)];
     stop    = boundary_at[slot(n + 1)];
     backoff = int'(dt_cfg_live[7:0]);
     b_live  = (b_from >= 0) && (n >= b_from) && (n < b_from + 2 * (window_periods() + settle_periods()));
+    old_a   = set_a;
+    old_b   = set_b;
+    members = cur_members;
+    any     = 1'b0;
 
     for (int p = 0; p < Phases; p++) begin
       event_seen = 1'b0;
@@ -665,8 +676,8 @@ module bvr_opt_ref #(
 
       backed = '0;
       if (b_live) begin
-        if (cur_members[2*p] && set_b[2*p] < set_a[2*p]) backed[2*p] = 1'b1;
-        if (cur_members[2*p+1] && set_b[2*p+1] < set_a[2*p+1]) backed[2*p+1] = 1'b1;
+        if (members[2*p] && old_b[2*p] < old_a[2*p]) backed[2*p] = 1'b1;
+        if (members[2*p+1] && old_b[2*p+1] < old_a[2*p+1]) backed[2*p+1] = 1'b1;
       end
       if (backed == '0) backed[2*p+:2] = 2'b11;
 
@@ -674,7 +685,7 @@ module bvr_opt_ref #(
       // accept. The floors rise from the value the flag saw.
       for (int e = 2 * p; e < 2 * p + 2; e++) begin
         if (!backed[e]) continue;
-        at_flag    = (b_live && cur_members[e]) ? set_b[e] : set_a[e];
+        at_flag    = (b_live && members[e]) ? old_b[e] : old_a[e];
         raise      = (at_flag + backoff > DtMax) ? DtMax : at_flag + backoff;
         if (raise > floor_v[e]) floor_v[e] = raise;
         value      = (live[e] + backoff > DtMax) ? DtMax : live[e] + backoff;
@@ -686,10 +697,33 @@ module bvr_opt_ref #(
       b_from     = -1;
       retry_open = 1'b1;
       abort_cnt++;
+      any = 1'b1;
       if (trace)
         $display("[%0d] bvr_opt_ref: shoot-through on phase %0d in period %0d, backed %03h, LH %0d/%0d HL %0d/%0d",
                  cycle_q, p, n, backed, live[2*p], floor_v[2*p], live[2*p+1], floor_v[2*p+1]);
-      void'(build_group(cur_code));
+    end
+    if (!any) return;
+
+    // The period after the back-off must already run A on every edge of the
+    // discarded group and the backed-off values on the rest.
+    touched = '0;
+    for (int q = 0; q < Phases; q++)
+      if (backoff_from[q] == n + 1) touched[2*q+:2] = 2'b11;
+    if (b_live) touched |= members;
+    after_period = n + 1;
+    for (int e = 0; e < Edges; e++) after_value[e] = touched[e] ? live[e] : -1;
+    void'(build_group(cur_code));
+  endfunction
+
+  function automatic void close_after(input longint n);
+    int seen;
+    if (n != after_period) return;
+    after_period = -1;
+    for (int e = 0; e < Edges; e++) begin
+      seen = seen_dt[e][slot(n)];
+      if (after_value[e] >= 0 && seen >= 0 && seen != after_value[e])
+        mismatch($sformatf("edge %s in the period after a shoot-through back-off, expected %0d ticks, seen %0d",
+                           edge_name(e), after_value[e], seen));
     end
   endfunction
 
@@ -761,6 +795,7 @@ module bvr_opt_ref #(
     opt_en_q            = 1'b0;
     b_from              = -1;
     aborted             = 1'b0;
+    after_period        = -1;
     hs_q                = '0;
     ls_q                = '0;
     shoot_q             = '0;
@@ -914,6 +949,7 @@ module bvr_opt_ref #(
       // Closed period: B application and back-off
       if (cycle_q == close_at && close_period >= 0) begin
         close_b(close_period);
+        close_after(close_period);
         close_shoot(close_period);
       end
 

@@ -8,7 +8,7 @@
 localparam real    OPT_TARGET_PCT    = 0.2;
 localparam real    OPT_HOLD_S        = 20.0e-3;
 localparam real    OPT_FULL_S        = 1.5;
-localparam real    OPT_CONV_LIMIT_S  = 0.3;
+localparam real    OPT_CONV_LIMIT_S  = 0.12;
 localparam real    OPT_IIN_NOISE     = 3.0;
 localparam int     OPT_WIN           = 7;
 localparam int     OPT_SETTLE        = 8;

@@ -105,6 +105,16 @@ ends with the line `N passed, N failed` and fails when a build or an unlisted
 test fails. A test named in `dv/tests/known_failures.txt` (`<build> <test>
 <reason>`) is reported on its own line and does not fail the run.
 
+The convergence tests of `dv/tests/list_opt.txt` run at the production
+window (W = 256 periods, G = 8) until `OPT_STATUS` reports convergence, hold
+for 20 ms and compare the plant's average input power over the hold with the
+plant's minimum over the dead-time grid. The full 1.5 s runs and further
+seeds are listed in `dv/tests/long/list.txt`, which `make test` does not
+read. `make long` runs that list. With `+OPT_REF` the optimizer reference
+model (`dv/models/bvr_opt_ref.sv`) predicts every group's A and B dead times
+from the input samples and compares them with the dead times measured at the
+gates.
+
 The top-level testbench is compiled from `dv/tb/tb_top.sv` with `BVR_RAILS`
 defined as 1 or 2. A unit testbench has `tb_<unit>` as top and is compiled
 from the file lists (`*.f`) in its own folder or, where there are none, from
@@ -144,18 +154,31 @@ coefficient bank). Each names the test that measured it.
 | Peak phase current, output shorted in soft start | near the 40 A limit | 42.3 A | `6p short_soft_start` |
 | Output at shutdown, error ADC frozen at -3 at 0.6 V | shut down | 0.727 V peak | `6p fault_err_frozen` |
 | Compensator fixed point against SciPy lfilter | bound 9.4 ticks | 2.3 ticks worst | `dv/models/comp_lfilter.py` (run by `make test`) |
+| 30 A load step with perturbation running (B applied), 20 to 50 A | within 30 mV | 17.8 mV droop | `6p load_step_opt` |
+| Same step with perturbation running, 50 to 20 A | within 30 mV | 16.4 mV overshoot | `6p load_step_opt` |
+| Input power above the grid minimum at 20 A, 140 ms after `OPT_EN` | within 0.2% | 0.102%, not reported converged | `6p opt_conv_20a` |
+| Input power above the grid minimum at 60 A, 140 ms after `OPT_EN` | within 0.2% | 0.342%, not reported converged | `6p opt_conv_60a` |
 
-The load step with perturbation running, the input-power convergence targets
-and the disturbance targets are not measured yet, because the optimizer has
-not been run at the top level.
+The grid minimum is the present input power less the dead-time loss of the
+plant's loss model at the dead times seen at the gates, plus the lowest loss
+of every edge over 10 to 205 ticks. The excess is therefore a model figure
+and has not been checked by sweeping the plant over the grid. The 1.5 s runs
+and the disturbance targets are not measured yet.
 
 ## 6 Known Issues
 
-- The dead-time optimizer and the input power estimator are built and pass
-  their unit tests against independent models, but they have not been run in
-  closed loop at the top level. The convergence targets (0.2% within 1.5 s at
-  20 A and 60 A), the disturbance targets and the load step with perturbation
-  running are not yet measured, and `OPT_EN` resets to 0.
+- `6p opt_conv_20a` and `6p opt_conv_60a` fail. After a group's first accept
+  or reversal the optimizer leaves step and direction unchanged on an
+  inconclusive verdict, where the architecture now halves the step, reverses
+  and counts a reversal. The reference model follows the architecture and
+  reports the difference, and the trim stage never reports convergence.
+- At 60 A one phase ends with both floors at 85 ticks. Its shoot-through flag
+  from the last cycle latched with B arrives after the group has been
+  discarded, so both edges back off from A and their floors rise to A plus
+  `BACKOFF`. By the plant's loss model this phase alone costs about 0.2% of
+  input power.
+- Each convergence test runs for about 45 million cycles when it does not
+  converge, which takes 10 to 20 minutes of wall time.
 - The 4+2 build lints, elaborates and passes its reset and register tests, but
   it has no closed-loop tests yet. Its error scale with one phase on rail A or
   B (21 and 11) and its compensator bank are not yet checked in simulation.
