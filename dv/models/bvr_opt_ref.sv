@@ -941,6 +941,10 @@ module bvr_opt_ref #(
           shoot_at[p].push_back(cycle_q + ShootQualify - 1);
           shoot_latch[p].push_back(cycle_period[p]);
           shoot_high[p] = 1'b1;
+          if (trace)
+            $display("[%0d] bvr_opt_ref: shoot-through flag of phase %0d at count %0d of period %0d, cycle latched in %0d, LH %0d, HL %0d",
+                     cycle_q, p, cycle_q - boundary_at[slot(period_idx)], period_idx, cycle_period[p],
+                     seen_dt[2*p][slot(cycle_period[p])], seen_dt[2*p+1][slot(cycle_period[p])]);
         end
         if (!bvr_shoot_i[p]) shoot_high[p] = 1'b0;
       end

@@ -172,11 +172,13 @@ and the disturbance targets are not measured yet.
   inconclusive verdict, where the architecture now halves the step, reverses
   and counts a reversal. The reference model follows the architecture and
   reports the difference, and the trim stage never reports convergence.
-- At 60 A one phase ends with both floors at 85 ticks. Its shoot-through flag
-  from the last cycle latched with B arrives after the group has been
-  discarded, so both edges back off from A and their floors rise to A plus
-  `BACKOFF`. By the plant's loss model this phase alone costs about 0.2% of
-  input power.
+- At 60 A phase 5 ends with both floors at 85 ticks. The common HL group
+  takes B to 13 ticks, below the shoot-through threshold of four phases. The
+  HL edge of phase 5 falls 2 cycles after the next period boundary, so its
+  flag arrives after the flags of the other phases have discarded the group.
+  As specified, both of its edges then back off from A (77 ticks) and both
+  floors rise to 85. By the plant's loss model this phase alone costs about
+  0.2% of input power, and `6p opt_conv_60a` ends 0.342% above the minimum.
 - Each convergence test runs for about 45 million cycles when it does not
   converge, which takes 10 to 20 minutes of wall time.
 - The 4+2 build lints, elaborates and passes its reset and register tests, but
