@@ -112,12 +112,12 @@ task automatic opt_check_model(string name);
   wait (!u_dut.u_opt_ref.busy);
   apb_read(BVR_REG_OPT_STATUS, status);
   apb_read(BVR_REG_OPT_DECISIONS, decisions);
-  $display("%s: model %0d verdicts, %0d decisions, %0d flagged (%0d by a source it does not derive), %0d skipped, %0d back-offs, %0d trim groups taken from the gates, %0d edge periods compared, %0d mismatches",
+  $display("%s: model %0d verdicts, %0d decisions, %0d flagged (%0d by a source it does not derive), %0d skipped, %0d back-offs, %0d trim groups taken from the gates, %0d edge periods compared, %0d mismatches (%0d of them verdicts)",
            name, u_dut.u_opt_ref.verdict_cnt, u_dut.u_opt_ref.decision_cnt,
            u_dut.u_opt_ref.flagged_cnt, u_dut.u_opt_ref.undetected_flag_cnt,
            u_dut.u_opt_ref.skip_cnt, u_dut.u_opt_ref.backoff_cnt,
            u_dut.u_opt_ref.trim_adopt_cnt, u_dut.u_opt_ref.edges_checked,
-           u_dut.u_opt_ref.mismatch_cnt);
+           u_dut.u_opt_ref.mismatch_cnt, u_dut.u_opt_ref.verdict_mismatch_cnt);
   tb_check(u_dut.u_opt_ref.mismatch_cnt == 0,
            $sformatf("%0d optimizer model mismatches", u_dut.u_opt_ref.mismatch_cnt));
   tb_check(u_dut.u_opt_ref.no_readback_cnt == 0,
