@@ -156,7 +156,7 @@ coefficient bank). Each names the test that measured it.
 | Compensator fixed point against SciPy lfilter | bound 9.4 ticks | 2.3 ticks worst | `dv/models/comp_lfilter.py` (run by `make test`) |
 | 30 A load step with perturbation running (B applied), 20 to 50 A | within 30 mV | 17.8 mV droop | `6p load_step_opt` |
 | Same step with perturbation running, 50 to 20 A | within 30 mV | 16.4 mV overshoot | `6p load_step_opt` |
-| Input power above the grid minimum at 20 A, 140 ms after `OPT_EN` | within 0.2% | 0.102%, not reported converged | `6p opt_conv_20a` |
+| Input power above the grid minimum at 20 A, 140 ms after `OPT_EN` | within 0.2% | 0.102% (seed 61), 0.265% (seed 63), not reported converged | `6p opt_conv_20a` |
 | Input power above the grid minimum at 60 A, 140 ms after `OPT_EN` | within 0.2% | 0.342%, not reported converged | `6p opt_conv_60a` |
 
 The grid minimum is the present input power less the dead-time loss of the
@@ -169,18 +169,22 @@ and the disturbance targets are not measured yet.
 
 - `6p opt_conv_20a` and `6p opt_conv_60a` fail. After a group's first accept
   or reversal the optimizer leaves step and direction unchanged on an
-  inconclusive verdict, where the architecture now halves the step, reverses
-  and counts a reversal. The reference model follows the architecture and
-  reports the difference, and the trim stage never reports convergence.
-- At 60 A phase 5 ends with both floors at 85 ticks. The common HL group
-  takes B to 13 ticks, below the shoot-through threshold of four phases. The
-  HL edge of phase 5 falls 2 cycles after the next period boundary, so its
-  flag arrives after the flags of the other phases have discarded the group.
-  As specified, both of its edges then back off from A (77 ticks) and both
-  floors rise to 85. By the plant's loss model this phase alone costs about
-  0.2% of input power, and `6p opt_conv_60a` ends 0.342% above the minimum.
+  inconclusive verdict, as the Interface Specification (section 11.1) still
+  states. The Brookside-VRC Architecture (section 9) now halves the step,
+  reverses and counts a reversal, so that a step straddling the minimum is
+  not repeated. The reference model follows the architecture and reports
+  the difference, and the trim stage never reports convergence.
+- A shoot-through flag from phase 0 or phase 5 arrives one period after
+  the flags of phases 1 to 4. Phase 0 latches its cycle 5 cycles before the
+  boundary, and at high duty the HL edge of phase 5 falls just after it. By
+  then the other flags have discarded the group, so as specified both edges
+  of the late phase back off from A and both floors rise to A plus
+  `BACKOFF`. At 60 A (seed 62) phase 5 ends with both floors at 85 ticks and
+  the run ends 0.342% above the minimum. At 20 A (seed 63) phases 0 and 5
+  end with LH floors of 197 ticks and the run ends 0.265% above it.
 - Each convergence test runs for about 45 million cycles when it does not
-  converge, which takes 10 to 20 minutes of wall time.
+  converge, which took 570 to 670 s of wall time with two runs in parallel.
+  The full 1.5 s runs of `dv/tests/long/list.txt` have not been run.
 - The 4+2 build lints, elaborates and passes its reset and register tests, but
   it has no closed-loop tests yet. Its error scale with one phase on rail A or
   B (21 and 11) and its compensator bank are not yet checked in simulation.
