@@ -112,14 +112,15 @@ module bvr_comp_ref #(
     return (rail == 1) ? 2 : 4;
   endfunction
 
-  // K = round(16 * N_full / N_active)
+  // K = round(16 * N_full / N_active), and a third of that with one phase
   function automatic longint k_of(input int rail, input int nact);
     int nfull;
     int count;
     int k;
     nfull = full_of(rail);
-    count = (nact < 1) ? nfull : nact;
+    count = (nact < 1 || nact > nfull) ? nfull : nact;
     k     = (32 * nfull + count) / (2 * count);
+    if (count == 1) k = (32 * nfull + 3) / 6;
     return longint'(k);
   endfunction
 

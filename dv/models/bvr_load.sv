@@ -16,13 +16,15 @@ module bvr_load #(
   real    toggle_high[RAILS];
   longint toggle_half[RAILS];
   longint toggle_left[RAILS];
+  real    collapse_v [RAILS];
 
   initial begin
     for (int r = 0; r < RAILS; r++) begin
-      amps[r]      = 0.0;
-      ramp_to[r]   = 0.0;
-      ramp_step[r] = 0.0;
-      toggle_on[r] = 1'b0;
+      amps[r]       = 0.0;
+      ramp_to[r]    = 0.0;
+      ramp_step[r]  = 0.0;
+      toggle_on[r]  = 1'b0;
+      collapse_v[r] = 0.0;
     end
   end
 
@@ -58,6 +60,15 @@ module bvr_load #(
     amps[rail]        = high;
     ramp_step[rail]   = 0.0;
   endtask
+
+  // Current drawn at the present output voltage. With collapse_v set, the
+  // load falls linearly to zero below it, because a constant current would
+  // pull an unpowered output below ground.
+  function automatic real drawn(int rail, real vout);
+    if (collapse_v[rail] <= 0.0 || vout >= collapse_v[rail]) return amps[rail];
+    if (vout <= 0.0) return 0.0;
+    return amps[rail] * vout / collapse_v[rail];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Per-cycle update

@@ -232,6 +232,7 @@ module tb_top;
   real err_lsb[RAILS];
   real iph_lsb[6];
   real vi_lsb [2];
+  real load_now[RAILS];
 
   always @(negedge clk) begin
     u_load.step();
@@ -244,7 +245,8 @@ module tb_top;
     u_err_adc.step(cycle_count, err_lsb);
     u_iph_adc.step(cycle_count, iph_lsb);
     u_vi_adc.step(cycle_count, vi_lsb);
-    u_plant.step(cycle_count, u_load.amps);
+    for (int r = 0; r < RAILS; r++) load_now[r] = u_load.drawn(r, u_plant.vout[r]);
+    u_plant.step(cycle_count, load_now);
   end
 
   // Output window, cleared by tests
@@ -485,6 +487,7 @@ module tb_top;
   endtask
 
 `include "tests_loop.svh"
+`include "tests_4p2.svh"
 
   // Protection and register tests, left out with BVR_NO_PROT_TESTS
 `ifndef BVR_NO_PROT_TESTS
@@ -555,6 +558,11 @@ module tb_top;
 
   `BVR_TEST(smoke)
   `BVR_LOOP_TESTS
+
+  // Two-rail tests exist only in the 4+2 build
+  if (RAILS == 2) begin : g_4p2_tests
+    `BVR_4P2_TESTS
+  end
 `ifndef BVR_NO_PROT_TESTS
   `BVR_PROT_TESTS
 `endif
