@@ -286,6 +286,9 @@ task automatic test_scale_one();
   end
   two_scale_on = 1'b0;
   wait_cycles(2);
+  if (u_dut.u_comp_ref.enabled)
+    tb_check(u_dut.u_comp_ref.checked_cnt > 10000,
+             $sformatf("only %0d duty updates compared", u_dut.u_comp_ref.checked_cnt));
   tb_check(two_scale_miss[0] == 0 && two_scale_miss[1] == 0,
            $sformatf("scaled error mismatches: rail A %0d, rail B %0d", two_scale_miss[0],
                      two_scale_miss[1]));
@@ -524,6 +527,7 @@ task automatic two_opt_run(bit [1:0] rails, string name);
   longint      limit;
   int          bound;
   int          groups;
+  logic [15:0] last_count;
   bit          converged;
 
   if (!$value$plusargs("OPT_DECISIONS=%d", bound)) bound = 0;
@@ -533,13 +537,20 @@ task automatic two_opt_run(bit [1:0] rails, string name);
   start = cycle_count;
   groups = (bound > 0) ? bound + 4 : 400;
   limit  = cycle_count + longint'(groups) * TWO_GROUP_PERIODS * BVR_PERIOD_CYCLES;
-  converged = 1'b0;
+  converged  = 1'b0;
+  last_count = '0;
   while (!converged && cycle_count < limit) begin
     wait_periods(256);
     apb_read(BVR_REG_OPT_STATUS, status);
     apb_read(BVR_REG_OPT_DECISIONS, decisions);
     converged = (bound > 0) ? (decisions[15:0] >= 16'(bound)) :
         ((status[1:0] & rails) == rails);
+    if (decisions[15:0] != last_count) begin
+      last_count = decisions[15:0];
+      $display("[%0d] %s: %0d decisions, OPT_STATUS 0x%08h, phase 0 %0d %0d, phase 4 %0d %0d",
+               cycle_count, name, last_count, status, u_dut.bvr_opt_dt_lh[7:0],
+               u_dut.bvr_opt_dt_hl[7:0], u_dut.bvr_opt_dt_lh[39:32], u_dut.bvr_opt_dt_hl[39:32]);
+    end
     for (int r = 0; r < 2; r++)
       if (rails[r]) check_no_fault(r, name);
     if (test_failed) break;
