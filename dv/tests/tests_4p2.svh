@@ -738,7 +738,7 @@ task automatic test_fault_restart();
   wait_periods(100);
   two_fault_rail(1, "rail B stage fault");
 
-  $display("[%0d] clearing FAULT1 with rail B output at %.4f V", cycle_count, u_plant.vout[1]);
+  $display("[%0d] clearing FAULT1 with rail B output at %.4f V", cycle_count, u_plant.vout[rail]);
   vout_window_clear();
   apb_write(BVR_REG_FAULT1, 32'd1 << BVR_FLT_STAGE);
   apb_write(BVR_REG_IRQ_STATUS, 32'd2);
