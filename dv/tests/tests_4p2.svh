@@ -7,12 +7,11 @@
 // -----------------------------------------------------------------------------
 localparam int     TWO_RAIL_B_SHIFT   = 1280;
 localparam int     TWO_ADC_LATENCY    = 16;
-localparam int     TWO_FE_LATENCY     = 2;
 localparam int     TWO_DUTY_LATENCY   = 7;
 localparam int     TWO_OPT_SETTLE     = 256;
 localparam int     TWO_HOLD_PERIODS   = 20000;
 localparam real    TWO_STEP_PER_PHASE = 5.0;
-localparam longint TWO_GROUP_PERIODS = 4 * (256 + 8);
+localparam longint TWO_GROUP_PERIODS  = 4 * (256 + 8);
 
 // Error scale K for N active phases, from the interface table
 localparam int TWO_SCALE_A[4] = '{21, 32, 21, 16};
@@ -54,7 +53,7 @@ task automatic two_enable(int rail, int mv);
   rail_en_pin[rail] = 1'b1;
 endtask
 
-// Both rails ramp together, and each gets its regulation bank on arrival.
+// Rails ramp together, each taking its regulation bank on arrival
 task automatic two_wait_regulate(bit [1:0] rails, int mv_max);
   logic [31:0] data;
   bit   [1:0]  arrived;
@@ -570,7 +569,7 @@ task automatic two_opt_run(bit [1:0] rails, string name);
   tb_check(two_opt_clean > 0, "no clean group");
 endtask
 
-// Converged dead times hold within one step for the 20 ms hold
+// Largest dead-time drift over the 20 ms hold
 task automatic two_opt_hold(bit [1:0] rails, string name);
   logic [31:0] held[6];
   logic [31:0] after;
