@@ -40,16 +40,19 @@ The table below lists the findings.
        collide on a shared port and one sample goes stale every period.
      - High
      - One current channel per phase. Rail B offsets shifted by 1,280 ticks.
-     - ``unit-dpwm dpwm_basic`` with two rails checks the offsets. The 4+2
-       closed-loop run is not yet built.
+     - ``4p2 regulate_two`` (rail A at 0.6 V on three phases, rail B at
+       1.0 V, every phase-current request answered, no reject counted),
+       ``unit-dpwm dpwm_basic``
    * - DR-03
      - In the 4+2 build rail B off or in fault flags every window and rail A's
        optimizer freezes.
      - High
      - Only a rail state change or soft start flags a window. A rail off or in
        fault for the whole window is masked and gets no optimizer turn.
-     - ``unit-pwrest pwrest_rails`` and ``unit-dtopt dtopt_rails``. The 4+2
-       top-level run is not yet built.
+     - ``4p2 opt_rail_b_off`` and ``4p2 opt_rail_b_fault`` (rail A decides
+       on four clean groups and rail B gets no turn), ``unit-pwrest
+       pwrest_rails``, ``unit-dtopt dtopt_rails``. The same tests run to
+       convergence outside CI and do not yet converge (see the known issues).
    * - DR-04
      - An APB read in the first cycle after reset release falls inside the
        synchronized internal reset and returns zero.
@@ -107,7 +110,8 @@ The table below lists the findings.
      - Error scaled by N_full / N_active, held to a third of that with one
        phase. The step target is measured with all phases, and a shed-state
        step is a documented check.
-     - ``6p load_step``, ``6p shed_step``, ``6p shed_single``
+     - ``6p load_step``, ``6p shed_step``, ``6p shed_single``,
+       ``4p2 scale_one``, ``4p2 load_step_a``, ``4p2 load_step_b``
    * - DR-12
      - A small start step near 205 ticks gives only inconclusive verdicts and
        the dead times never leave the power-on setting.
@@ -170,7 +174,7 @@ that follows.
        full-count crossover makes the loop unstable (OV at 8 A).
      - High
      - The error scale with one phase is held to a third of N_full / 1.
-     - ``6p shed_single``
+     - ``6p shed_single``, ``4p2 scale_one``
    * - DR-18
      - A purely integrating sharing loop drives a phase current that itself
        integrates the trim, so the trims ring for hundreds of periods.
