@@ -48,7 +48,7 @@ The block diagram below shows the units and the main paths between them.
 
 ## 2 Features
 
-- Six-phase single-rail and 4+2 two-rail builds from one source (the 4+2 build is not yet tested in closed loop)
+- Six-phase single-rail and 4+2 two-rail builds from one source
 - 320-count period counter with 360/N interleaving kept through phase shed and add
 - 97.66 ps duty and dead-time resolution through 5-bit fine codes
 - 12 dead times from 0 to 20 ns, each with a floor register and a hard floor
@@ -145,6 +145,20 @@ coefficient bank). Each names the test that measured it.
 | Output at shutdown, error ADC frozen at -3 at 0.6 V | shut down | 0.727 V peak | `6p fault_err_frozen` |
 | Compensator fixed point against SciPy lfilter | bound 9.4 ticks | 2.3 ticks worst | `dv/models/comp_lfilter.py` (run by `make test`) |
 
+The figures below were measured on the 4+2 build against the same plant with
+one 1.5 mF output per rail. The load steps use the testbench's per-rail
+reference banks and put 5 A per phase on the stepped rail, as the six-phase
+step does. No target is set for the 4+2 steps, so they are documented checks.
+
+| Quantity | Target | Measured | Test |
+|---|---|---|---|
+| Error sample to updated duty command, each rail | at most 24 cycles | 7 cycles, 8 on rail B when both rails sample in one cycle | `4p2 latency_two` |
+| Rail A step, four phases, 10 to 30 A at 0.8 V | none | 18.1 mV droop, 18.1 mV overshoot | `4p2 load_step_a` |
+| Rail B step, two phases, 5 to 15 A at 0.8 V | none | 15.8 mV droop, 15.3 mV overshoot | `4p2 load_step_b` |
+| Steady rail during the other rail's step | +-10 mV | within 1.5 mV | `4p2 load_step_a`, `_b` |
+| Phase-current requests answered, rail A at 0.6 V on three phases, rail B at 1.0 V | every one, none stale | 600 of 600 per switching phase in 300 periods, no reject | `4p2 regulate_two` |
+| Scaled error with one phase, rail A and rail B | K = 21 and 11 | exact over 2,168 and 1,084 samples | `4p2 scale_one` |
+
 The load step with perturbation running, the input-power convergence targets
 and the disturbance targets are not measured yet, because the optimizer has
 not been run at the top level.
@@ -156,9 +170,14 @@ not been run at the top level.
   closed loop at the top level. The convergence targets (0.2% within 1.5 s at
   20 A and 60 A), the disturbance targets and the load step with perturbation
   running are not yet measured, and `OPT_EN` resets to 0.
-- The 4+2 build lints, elaborates and passes its reset and register tests, but
-  it has no closed-loop tests yet. Its error scale with one phase on rail A or
-  B (21 and 11) and its compensator bank are not yet checked in simulation.
+- The 4+2 shared optimizer decides on clean windows with the other rail off or
+  in fault, but rail A never reports converged at 20 A. Its common-mode groups
+  keep a 64-tick step through inconclusive verdicts without a reversal, so
+  they never count towards `CONV_R`. Rail B converged in the one full
+  two-rail run. The runs to convergence (`4p2 opt_conv_two`,
+  `opt_rail_b_off` and `opt_rail_b_fault`) are in `dv/tests/long/list.txt`.
+- A rail that restarts into a charged output after a mid-operation reset
+  begins its ramp at 0 mV and trips OV (`4p2 reset_restart`).
 - Synthesis and timing at 320 MHz on ASAP7 (`make synth`) and layout are not
   yet set up, so no cell count, flop count or slack is reported.
 - The register block lacks a test that programs the block through the C
