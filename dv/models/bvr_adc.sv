@@ -78,6 +78,13 @@ module bvr_adc #(
     force_left[channel]  = conversions;
   endtask
 
+  // Hold every later conversion of a channel at its last answered code, or
+  // release it.
+  task automatic freeze(int channel, bit on = 1'b1);
+    stuck_code[channel] = last_code[channel];
+    stuck_en[channel]   = on;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random numbers
   // ---------------------------------------------------------------------------

@@ -485,6 +485,7 @@ module tb_top;
   endtask
 
 `include "tests_loop.svh"
+`include "tests_dist.svh"
 
   // Protection and register tests, left out with BVR_NO_PROT_TESTS
 `ifndef BVR_NO_PROT_TESTS
@@ -555,6 +556,7 @@ module tb_top;
 
   `BVR_TEST(smoke)
   `BVR_LOOP_TESTS
+  `BVR_DIST_TESTS
 `ifndef BVR_NO_PROT_TESTS
   `BVR_PROT_TESTS
 `endif
