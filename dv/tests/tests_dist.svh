@@ -22,10 +22,6 @@ localparam real DIST_DP_PER_WATT = 1.0 / (2.0e-3 * 5.0e-3) / 256.0;
 // only lowers it.
 localparam real DIST_DP_SIGMA    = 2500.0 * 3.0 * 45.2548 / 256.0;
 
-// Edge masks, bit 2p for the LH edge of phase p and 2p + 1 for its HL edge
-localparam logic [11:0] DIST_LH_EDGES = 12'b0101_0101_0101;
-localparam logic [11:0] DIST_HL_EDGES = 12'b1010_1010_1010;
-
 // -----------------------------------------------------------------------------
 // Settings read back from the block
 // -----------------------------------------------------------------------------
@@ -73,8 +69,7 @@ endfunction
 // -----------------------------------------------------------------------------
 // Period log
 // -----------------------------------------------------------------------------
-// Every period since reset keeps the flag events the specification names,
-// the input rejects of a front-end model and the true load current.
+// Flag events, modelled input rejects and true load, per period since reset
 int  dist_period;
 int  dist_ev      [DIST_RING];
 int  dist_rej     [DIST_RING];
@@ -208,10 +203,10 @@ function automatic int dist_window_rejects(int g0, int k);
   return rejects;
 endfunction
 
-// Window k of the group whose A1 settle starts at period g0. Only flags that
-// the specification makes certain count: an event away from the window's
-// first and last period, more modelled rejects than the limit, or a load
-// change clearly above the load delta.
+// Window k of the group whose A1 settle starts at period g0. Only certain
+// flags count: an event away from the window's first and last period, more
+// modelled rejects than the limit, or a load change clearly above the load
+// delta.
 function automatic bit dist_window_flagged(int g0, int k, output string why);
   int  start;
   int  rejects;
@@ -270,8 +265,7 @@ endtask
 // -----------------------------------------------------------------------------
 // Dead time at the gates
 // -----------------------------------------------------------------------------
-// Floors are taken at the cycle's latch and apply from its start. Edges are
-// stamped 32 x cycle + fine code.
+// Floors are taken at the cycle's latch and apply from its start.
 logic [5:0] dist_hs_q;
 logic [5:0] dist_ls_q;
 longint     dist_ls_off [6];
@@ -1102,16 +1096,14 @@ function automatic int dist_sat205(int value);
   return (value > BVR_DT_MAX) ? BVR_DT_MAX : value;
 endfunction
 
-// Section 9 leaves open whether a discarded group's edge backs off from
-// its B setting at the flag or from A, so both are accepted. Either is at or
-// above the raised floor.
+// A discarded group's edge may back off from its B setting at the flag or
+// from A, and both are accepted. Either is at or above the raised floor.
 function automatic bit dist_backoff_ok(int live, int a_value, int b_value);
   int from_b;
   from_b = (a_value > b_value + dist_backoff) ? a_value : b_value + dist_backoff;
   return live == dist_sat205(a_value + dist_backoff) || live == dist_sat205(from_b);
 endfunction
 
-// Waits for a floor of phase p to move, up to a number of periods
 task automatic dist_wait_floor_move(int p, bit hl, int periods, string what);
   longint limit;
   int     moves;
