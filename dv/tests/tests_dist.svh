@@ -1011,12 +1011,18 @@ task automatic run_dist_long(string name, dist_mix_t mix, real amps);
   int        periods_base;
   int        periods_dist;
 
+  // Without a converged baseline there is nothing to compare against
   dist_converge(none, amps, base, conv_base, periods_base);
+  if (!conv_base) begin
+    $display("RESULT %s load_a=%.0f base_w=%.4f disturbed_w=none worse_pct=none converged=0/- periods=%0d/-",
+             name, amps, base, periods_base);
+    tb_fail($sformatf("%s: no convergence without the disturbance in %0d periods", name,
+                      periods_base));
+  end
   dist_converge(mix, amps, disturbed, conv_dist, periods_dist);
   worse = 100.0 * (disturbed - base) / base;
   $display("RESULT %s load_a=%.0f base_w=%.4f disturbed_w=%.4f worse_pct=%.4f converged=%0d/%0d periods=%0d/%0d",
            name, amps, base, disturbed, worse, conv_base, conv_dist, periods_base, periods_dist);
-  tb_check(conv_base, $sformatf("%s: no convergence without the disturbance", name));
   tb_check(conv_dist, $sformatf("%s: no convergence with the disturbance", name));
   tb_check(worse < DIST_WORSE_PCT,
            $sformatf("%s: converged power %.4f%% worse, limit %.1f%%", name, worse,
