@@ -277,8 +277,6 @@ int         dist_fhl_pend[6];
 bit         dist_f_pend [6];
 int         dist_flh_cur[6];
 int         dist_fhl_cur[6];
-int         dist_dt_lh_last[6];
-int         dist_dt_hl_last[6];
 int         dist_margin_min;
 longint     dist_dt_count;
 int         dist_dt_low;
@@ -341,7 +339,6 @@ always @(posedge clk) begin
 
       if (!dist_hs_q[p] && bvr_gate_hs_o[p] && dist_ls_off_vld[p]) begin
         dt = int'(now_hs - dist_ls_off[p]);
-        dist_dt_lh_last[p] = dt;
         dist_dt_count++;
         if (dist_rec_on && p == dist_rec_phase) dist_rec_lh.push_back(dt);
         if (dt - dist_flh_cur[p] < dist_margin_min) dist_margin_min = dt - dist_flh_cur[p];
@@ -353,7 +350,6 @@ always @(posedge clk) begin
       end
       if (!dist_ls_q[p] && bvr_gate_ls_o[p] && dist_hs_off_vld[p]) begin
         dt = int'(now_ls - dist_hs_off[p]);
-        dist_dt_hl_last[p] = dt;
         dist_dt_count++;
         if (dist_rec_on && p == dist_rec_phase) dist_rec_hl.push_back(dt);
         if (dt - dist_fhl_cur[p] < dist_margin_min) dist_margin_min = dt - dist_fhl_cur[p];
@@ -373,8 +369,7 @@ end
 // Group watch
 // -----------------------------------------------------------------------------
 // Store moves and verdicts are logged every cycle. A move outside a group is
-// the B setting of a new group, unless it follows a verdict (an accept) or
-// the test has announced it.
+// the B setting of a new group unless it follows a verdict (an accept).
 typedef struct {
   longint      cycle;
   int          period;
@@ -435,7 +430,6 @@ endfunction
 // Watch state and counts
 bit          dist_watch_on;
 bit          dist_in_group;
-int          dist_quiet;
 int          dist_tb;
 int          dist_accept_until;
 logic [11:0] dist_members;
@@ -457,7 +451,6 @@ int          dist_no_verdict;
 int          dist_accepts;
 int          dist_retries;
 int          dist_early_a;
-int          dist_last_flagged_window;
 bit          dist_last_flagged;
 logic [1:0]  dist_last_code;
 int          dist_early_period;
@@ -465,7 +458,6 @@ int          dist_last_g0;
 
 task automatic dist_watch_clear();
   dist_in_group            = 1'b0;
-  dist_quiet               = 0;
   dist_accept_until        = -1;
   dist_skip_mask           = '0;
   dist_retry_pend          = 1'b0;
@@ -478,7 +470,6 @@ task automatic dist_watch_clear();
   dist_accepts             = 0;
   dist_retries             = 0;
   dist_early_a             = 0;
-  dist_last_flagged_window = -1;
   dist_margin_min          = 1 << 20;
   dist_dt_count            = 0;
   dist_dt_low              = 0;
@@ -521,10 +512,6 @@ task automatic dist_on_move(dist_move_t move);
 
   if (move.period <= dist_accept_until) begin
     dist_accepts++;
-    return;
-  end
-  if (dist_quiet > 0) begin
-    dist_quiet--;
     return;
   end
 
@@ -586,8 +573,7 @@ task automatic dist_on_verdict(dist_verdict_t verdict);
            dist_window_rejects(g0, 2), dist_window_rejects(g0, 3));
   for (int k = 0; k < 4 && !flagged; k++) begin
     if (dist_window_flagged(g0, k, why)) begin
-      flagged                  = 1'b1;
-      dist_last_flagged_window = k;
+      flagged = 1'b1;
       $display("[%0d] dist: group from period %0d, window %0d flagged (%s)", cycle_count, g0, k,
                why);
     end
