@@ -491,6 +491,7 @@ module tb_top;
 `include "tests_loop.svh"
 `include "tests_opt.svh"
 `include "tests_4p2.svh"
+`include "tests_dist.svh"
 
   // Protection and register tests, left out with BVR_NO_PROT_TESTS
 `ifndef BVR_NO_PROT_TESTS
@@ -569,6 +570,7 @@ module tb_top;
   if (RAILS == 2) begin : g_4p2_tests
     `BVR_4P2_TESTS
   end
+  `BVR_DIST_TESTS
 `ifndef BVR_NO_PROT_TESTS
   `BVR_PROT_TESTS
   `BVR_RESTART_TESTS
