@@ -60,15 +60,17 @@ The table below lists the findings.
      - PREADY low until the internal reset is released, read data reloaded
        while PREADY is low.
      - ``6p reset_first_access``, ``4p2 reset_first_access``,
-       ``6p reset_during_apb``, ``unit-regs reset_access``
+       ``6p reset_during_apb``, ``6p reset_mid_reg``, ``unit-regs
+       reset_access``, ``unit-regs reset_traffic``
    * - DR-05
      - A back-off near 205 ticks or a floor write of 230 empties the clamp
        range, so the DPWM drives below the floor or above 20 ns.
      - High
      - Floors saturate at 205. Shoot-through with the floor at 205 latches a
        rail fault. Flags count after 2 consecutive cycles.
-     - ``6p floor_saturate``, ``6p shoot_at_205``, ``6p flag_glitch``,
-       ``unit-seqopt dtopt_ceiling``
+     - ``6p floor_saturate``, ``6p shoot_at_205``, ``6p shoot_near_205``
+       (floors at 200 saturate at 205 with no fault, the next flag faults),
+       ``6p flag_glitch``, ``unit-seqopt dtopt_ceiling``
    * - DR-06
      - One median filter over a shared phase-current port never passes a
        single high phase, so sharing and overcurrent miss it.
@@ -82,8 +84,10 @@ The table below lists the findings.
      - High
      - Sensors upstream of the input capacitors behind an anti-alias filter.
        Sample instants walk across one phase slot over 32 periods.
-     - ``6p dr07_walk``, ``unit-dpwm dpwm_vi_walk``. The convergence run
-       against the plant's minimum is not yet built.
+     - ``6p dr07_walk``, ``unit-dpwm dpwm_vi_walk``, and ``6p opt_conv_20a``
+       and ``6p opt_conv_60a``, which compare the input power held after
+       convergence with the plant's minimum over the dead-time grid. These
+       two do not yet meet the target (see the README known issues).
    * - DR-08
      - A coefficient commit between the partial sum and the next fast path
        mixes two banks in one update.
@@ -101,8 +105,8 @@ The table below lists the findings.
      - The four edge times cannot be computed in the latch cycle at 320 MHz.
      - High
      - Inputs latched 5 cycles ahead and edges computed in a pipeline.
-     - ``6p edge_model``, ``unit-dpwm dpwm_clamp``. Synthesis and timing are
-       not yet run.
+     - ``6p edge_model``, ``unit-dpwm dpwm_clamp``, and ``make synth``
+       (both builds meet 320 MHz at the slow corner before placement).
    * - DR-11
      - Loop gain scales with the active phase count, so a step with phases
        shed droops far beyond 30 mV.
@@ -118,14 +122,16 @@ The table below lists the findings.
      - Medium
      - Inconclusive verdicts double the step until the first accept or
        reversal. R counts from the first reversal.
-     - ``unit-dtopt dtopt_double``. The top-level convergence run is not yet
-       built.
+     - ``unit-dtopt dtopt_double``, ``6p opt_conv_20a`` (seed 61 in CI,
+       seeds 63, 65 and 67 under ``make long``)
    * - DR-13
      - Short CI windows change the statistics, and 1.5 s runs do not fit CI.
      - Medium
      - CI runs convergence at the production window until convergence plus a
        20 ms hold. The full runs have their own target.
-     - Not yet covered (top-level convergence runs are not yet built)
+     - ``6p opt_conv_20a`` and ``6p opt_conv_60a`` run in CI at W = 256 and
+       G = 8 until convergence plus 20 ms. ``make long`` runs the 1.5 s
+       versions and the disturbance runs.
    * - DR-14
      - The error ADC freezes at a nonzero code but keeps answering. The
        compensator integrates the frozen error, the duty climbs and OV never
@@ -191,3 +197,79 @@ that follows.
        and a rail restarts only 16 periods after a fault is cleared.
      - ``6p fault_ov``, ``6p fault_uv``, ``6p fault_stage``,
        ``6p fault_oc_persist``, ``unit-seqopt seq_fault``
+   * - DR-24
+     - A common-mode group with B below the shoot-through threshold of several
+       phases. Phases 1 to 4 flag in the period and discard the group. Phase 0
+       (latched 5 cycles before the boundary) and phase 5 (its HL edge falls
+       just after the boundary) flag one period later, find no group running
+       and back off both edges from A, so both floors rise to A plus the
+       back-off (85 ticks at 60 A).
+     - High
+     - A shoot-through event is charged to the cycle that produced it. A flag
+       from a cycle latched while B was live backs off only the edges that B
+       moved shorter, and their floors rise to that cycle's B value plus the
+       back-off.
+     - ``unit-dtopt dtopt_shoot_late``, ``6p opt_conv_60a``
+
+3. Second Review
+================
+
+The second review of the plan raised six cases. Two of them, DR-14 and
+DR-15, were fixed with the first closed loop and stand in section 1. The
+other four were worked through the landed design and are listed below, each
+with its state and the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 7 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - A rail faulted at 0.8 V and 0.1 A and cleared 1 ms later still holds
+       about 0.8 V. Its ramp started from one error sample read at a DAC code
+       of 0, which saturates at 254 mV, so OV tripped and the crowbar
+       discharged the output through the low sides. The restart tests
+       discharged the output first and did not show it.
+     - High
+     - While a rail is stopped, each error sample moves the set-point code by
+       the whole error, so the code follows the output and soft start ramps
+       from there to the target in either direction. The compensator history
+       is preset to the duty for that code, formed from the input voltage
+       through a reciprocal table and less DT_LH.
+     - ``6p restart_800``, ``6p restart_1000``, ``6p precharge_500_800``,
+       ``6p precharge_1000_600``, ``4p2 reset_restart``, ``unit-seqopt
+       seq_track``, ``unit-comp comp_preset``
+   * - DR-21
+     - A shoot-through flag on a phase outside the group that is running.
+     - Medium
+     - Already handled. A phase whose edges the group did not shorten backs
+       off both edges and raises both floors, and the group is discarded.
+     - ``6p shoot_outside_group`` (flag on phase 4 during a trim group on
+       phase 2)
+   * - DR-22
+     - After a group's first accept, an inconclusive verdict changed neither
+       step nor direction. A step that straddles the minimum (A at 93 ticks,
+       B at 29, minimum near 60 at 60 A) was repeated until noise ended it,
+       and convergence never started counting.
+     - High
+     - After the group's first accept or reversal, an inconclusive verdict
+       halves the step, reverses the direction and counts as a reversal.
+     - ``unit-dtopt dtopt_flat`` (loss flat from 25 to 130 ticks, the group
+       converges), ``6p opt_conv_60a``
+   * - DR-23
+     - Phase 0 latches its next cycle before the boundary at which a back-off
+       lands, runs once more with the short dead time and flags again, and
+       the second flag raises both floors.
+     - Medium
+     - The boundary that applies a phase's back-off starts a hold. Later flags
+       of that phase are counted and flag the window, but cause no back-off,
+       floor raise or fault until the phase starts a cycle latched after that
+       boundary.
+     - ``unit-dtopt dtopt_shoot_hold``, ``6p shoot_hold_p0`` and
+       ``6p shoot_hold_mid`` (flag from the plant's loss model on the
+       shortened LH edge, one floor rises once), ``unit-seqopt
+       dtopt_ceiling``
