@@ -263,8 +263,9 @@ task automatic prot_restart(int rail, int cause, string what);
   wait_periods(2);
   tb_check(rail_state(rail) == BVR_RAIL_FAULT, $sformatf("%s: rail left FAULT before the clear", what));
 
-  // Soft start begins at a 0 mV set point, so a pre-biased output would read
-  // as overvoltage. Discharge it before the restart.
+  // The output is discharged because these tests check the restart from an
+  // empty output. Restarts into a charged output are covered by restart_800,
+  // restart_1000, precharge_500_800 and precharge_1000_600.
   discharge_output(rail);
   if ($test$plusargs("COEF_TB")) program_comp_default(rail, 1'b1);
 
@@ -376,70 +377,138 @@ endtask
 // -----------------------------------------------------------------------------
 // OV crowbar at each gate state of a phase
 // -----------------------------------------------------------------------------
-// The crowbar lands a fixed delay after the second forced error sample. The
-// test measures the phase windows and the request grid, then picks ERR_ADV,
-// converter latency and request so that the crowbar falls in the middle of
-// the gate state still to be covered.
-task automatic prot_phase_windows(output longint start_mod[6], output longint hs_on_mod[6],
-                                  output longint hs_off_mod[6], output longint ls_on_mod[6],
-                                  output longint req_mod[$]);
+// The first forced sample pulls the duty down to UMIN, so only a cycle latched
+// before that duty update keeps the HS_ON and DEAD_HL windows measured at the
+// base settings. The second sample gets its own converter latency, which places
+// the crowbar inside such a window.
+localparam int     PROT_LAT_MIN      = 2;
+localparam int     PROT_LAT_MAX      = 16;
+localparam int     PROT_ADV_SPAN     = 54;
+localparam longint PROT_MARGIN_MIN   = 2;
+localparam longint PROT_MARGIN_WIDE  = 4;
+localparam longint PROT_MARGIN_LS_ON = 32;
+localparam longint PROT_INJECT_LEAD  = 20;
+localparam longint PROT_DELAY_GUESS  = 6;
+
+function automatic longint prot_mod(longint value);
+  return ((value % PROT_PERIOD) + PROT_PERIOD) % PROT_PERIOD;
+endfunction
+
+// Windows are in cycles after the LS-off edge, lead is from latch to LS off,
+// and duty_lag runs from an error request to its duty update.
+task automatic prot_phase_windows(output longint start_mod[6], output longint hs_on_rel[6],
+                                  output longint hs_off_rel[6], output longint ls_on_rel[6],
+                                  output longint lead[6], output longint req_mod[$],
+                                  output longint duty_lag);
   longint t0;
+  longint last_req;
+  longint latch_mod[6];
+
   req_mod.delete();
+  duty_lag = -1;
+  last_req = -1;
+  for (int p = 0; p < 6; p++) latch_mod[p] = -1;
+
   prot_wait_boundary();
   t0 = cycle_count;
   repeat (BVR_PERIOD_CYCLES) begin
     @(posedge clk);
-    if (bvr_err_req_o[0]) req_mod.push_back((cycle_count - t0) % PROT_PERIOD);
+    if (bvr_err_req_o[0]) begin
+      req_mod.push_back((cycle_count - t0) % PROT_PERIOD);
+      last_req = cycle_count;
+    end
+    if (u_dut.bvr_comp_duty_vld[0] && last_req >= 0 && duty_lag < 0) duty_lag = cycle_count - last_req;
+    for (int p = 0; p < 6; p++)
+      if (u_dut.bvr_dpwm_latch[p]) latch_mod[p] = (cycle_count - t0) % PROT_PERIOD;
   end
   repeat (BVR_PERIOD_CYCLES) @(posedge clk);
+
   for (int p = 0; p < 6; p++) begin
-    start_mod[p]  = (prot_ls_fall_cyc[p] - t0) % PROT_PERIOD;
-    hs_on_mod[p]  = (prot_hs_rise_cyc[p] - t0) % PROT_PERIOD;
-    hs_off_mod[p] = (prot_hs_fall_cyc[p] - t0) % PROT_PERIOD;
-    ls_on_mod[p]  = (prot_ls_rise_cyc[p] - t0) % PROT_PERIOD;
+    start_mod[p]  = prot_mod(prot_ls_fall_cyc[p] - t0);
+    hs_on_rel[p]  = prot_mod(prot_hs_rise_cyc[p] - prot_ls_fall_cyc[p]);
+    hs_off_rel[p] = prot_mod(prot_hs_fall_cyc[p] - prot_ls_fall_cyc[p]);
+    ls_on_rel[p]  = prot_mod(prot_ls_rise_cyc[p] - prot_ls_fall_cyc[p]);
+    lead[p]       = prot_mod(start_mod[p] - latch_mod[p]);
+    tb_check(latch_mod[p] >= 0, $sformatf("phase %0d never latched in a period", p));
   end
+  tb_check(duty_lag > 0, "no duty update seen after an error request");
 endtask
 
-function automatic int prot_state_at(longint at, longint start, longint hs_on, longint hs_off,
-                                     longint ls_on, longint margin);
+// Depth of cycle `at` inside the target state of one phase, -1 when outside.
+// A cycle latched within a cycle of the duty update, or after it, is trusted
+// only for DEAD_LH and LS_ON, because the lower duty can only bring LS on
+// earlier.
+function automatic longint prot_state_margin(int target, longint at, longint start, longint lead,
+                                             longint hs_on, longint hs_off, longint ls_on,
+                                             longint update);
   longint rel;
-  longint w_hs_on;
-  longint w_hs_off;
-  longint w_ls_on;
-  rel      = (at - start + 2 * PROT_PERIOD) % PROT_PERIOD;
-  w_hs_on  = (hs_on - start + PROT_PERIOD) % PROT_PERIOD;
-  w_hs_off = (hs_off - start + PROT_PERIOD) % PROT_PERIOD;
-  w_ls_on  = (ls_on - start + PROT_PERIOD) % PROT_PERIOD;
-  if (rel >= margin && rel + margin < w_hs_on) return PROT_PH_DEAD_LH;
-  if (rel >= w_hs_on + margin && rel + margin < w_hs_off) return PROT_PH_HS_ON;
-  if (rel >= w_hs_off + margin && rel + margin < w_ls_on) return PROT_PH_DEAD_HL;
-  if (rel >= w_ls_on + margin && rel + margin < PROT_PERIOD) return PROT_PH_LS_ON;
-  return PROT_PH_OFF;
+  longint latch;
+  bit     old_duty;
+  longint low;
+  longint high;
+
+  rel      = prot_mod(at - start);
+  latch    = at - rel - lead;
+  old_duty = (latch <= update - 2);
+
+  case (target)
+    PROT_PH_DEAD_LH: begin
+      low  = 0;
+      high = hs_on;
+    end
+    PROT_PH_HS_ON: begin
+      low  = hs_on;
+      high = hs_off;
+    end
+    PROT_PH_DEAD_HL: begin
+      low  = hs_off;
+      high = ls_on;
+    end
+    default: begin
+      low  = ls_on;
+      high = PROT_PERIOD;
+    end
+  endcase
+
+  if ((target == PROT_PH_HS_ON || target == PROT_PH_DEAD_HL) && !old_duty) return -1;
+  if (rel < low || rel >= high) return -1;
+  return (rel - low < high - 1 - rel) ? rel - low : high - 1 - rel;
 endfunction
 
 task automatic test_fault_ov_states();
   bit          covered[5];
+  bit          calibrated;
   longint      delay;
   longint      start_mod[6];
-  longint      hs_on_mod[6];
-  longint      hs_off_mod[6];
-  longint      ls_on_mod[6];
+  longint      hs_on_rel[6];
+  longint      hs_off_rel[6];
+  longint      ls_on_rel[6];
+  longint      lead[6];
   longint      req_mod[$];
+  longint      duty_lag;
   logic [31:0] pwm_cfg;
   int          base_adv;
+  int          base_lat;
 
   prot_start(0);
   for (int s = 0; s < 5; s++) covered[s] = 1'b0;
-  delay = 6;
+  calibrated = 1'b0;
+  delay      = PROT_DELAY_GUESS;
   apb_read(BVR_REG_PWM_CFG, pwm_cfg);
   base_adv = int'(pwm_cfg[15:8]);
+  base_lat = u_err_adc.latency[0];
 
   for (int iter = 0; iter < 24; iter++) begin
     int     target;
+    longint cap;
+    longint best;
     int     pick_adv;
-    int     pick_lat;
-    int     pick_req;
-    bit     found;
+    int     pick_lat1;
+    int     pick_lat2;
+    int     pick_phase;
+    longint pick_first;
+    longint pick_gap;
+    longint c_first;
     longint c_req;
     longint c_fault;
     int     seen_state[6];
@@ -447,69 +516,92 @@ task automatic test_fault_ov_states();
 
     if (covered[PROT_PH_LS_ON] && covered[PROT_PH_DEAD_LH] &&
         covered[PROT_PH_HS_ON] && covered[PROT_PH_DEAD_HL]) break;
-    target = !covered[PROT_PH_DEAD_LH] ? PROT_PH_DEAD_LH :
+
+    // LS_ON is wide enough to absorb a wrong delay, so it goes first
+    target = !calibrated               ? PROT_PH_LS_ON :
+             !covered[PROT_PH_DEAD_LH] ? PROT_PH_DEAD_LH :
              !covered[PROT_PH_DEAD_HL] ? PROT_PH_DEAD_HL :
              !covered[PROT_PH_HS_ON]   ? PROT_PH_HS_ON : PROT_PH_LS_ON;
+    cap    = (target == PROT_PH_LS_ON) ? PROT_MARGIN_LS_ON : PROT_MARGIN_WIDE;
+
+    // Measure at the base settings
+    prot_phase_windows(start_mod, hs_on_rel, hs_off_rel, ls_on_rel, lead, req_mod, duty_lag);
+    tb_check(req_mod.size() == 6, $sformatf("%0d error requests in a period", req_mod.size()));
 
     // Plan
-    prot_phase_windows(start_mod, hs_on_mod, hs_off_mod, ls_on_mod, req_mod);
-    tb_check(req_mod.size() == 6, $sformatf("%0d error requests in a period", req_mod.size()));
-    found = 1'b0;
-    for (int adv_step = 0; adv_step < 4 && !found; adv_step++) begin
-      int adv;
-      adv = base_adv + 16 * adv_step;
-      for (int lat = 2; lat <= 16 && !found; lat++)
-        for (int r = 0; r < req_mod.size() && !found; r++)
-          for (int p = 0; p < 6 && !found; p++) begin
-            longint at;
-            at = req_mod[r] - longint'(adv) + longint'(base_adv) + longint'(lat) + delay;
-            if (prot_state_at(at, start_mod[p], hs_on_mod[p], hs_off_mod[p], ls_on_mod[p], 2) ==
-                target) begin
-              found    = 1'b1;
-              pick_adv = adv;
-              pick_lat = lat;
-              pick_req = r;
-            end
-          end
-    end
-    if (!found) begin
-      pick_adv = base_adv;
-      pick_lat = 2 + iter;
-      pick_req = 0;
-    end
+    best = -1;
+    for (int adv_step = 0; adv_step < PROT_ADV_SPAN && best < cap; adv_step++)
+      for (int lat1 = PROT_LAT_MAX; lat1 >= PROT_LAT_MIN && best < cap; lat1--)
+        for (int lat2 = PROT_LAT_MAX; lat2 >= PROT_LAT_MIN && best < cap; lat2--)
+          for (int r = 0; r < req_mod.size() && best < cap; r++)
+            for (int p = 0; p < 6 && best < cap; p++) begin
+              longint first;
+              longint gap;
+              longint update;
+              longint at;
+              longint margin;
 
-    // Inject between the two requests ahead of the one picked, so that it
-    // carries the second forced code
+              first  = req_mod[r] - longint'(adv_step);
+              gap    = prot_mod(req_mod[(r + 1) % req_mod.size()] - req_mod[r]);
+              update = first + longint'(lat1) + duty_lag - longint'(base_lat);
+              at     = first + gap + longint'(lat2) + delay - 1;
+              margin = prot_state_margin(target, at, start_mod[p], lead[p], hs_on_rel[p],
+                                         hs_off_rel[p], ls_on_rel[p], update);
+              if (margin > best) begin
+                best       = margin;
+                pick_adv   = base_adv + adv_step;
+                pick_lat1  = lat1;
+                pick_lat2  = lat2;
+                pick_phase = p;
+                pick_first = first;
+                pick_gap   = gap;
+              end
+            end
+    if (best < PROT_MARGIN_MIN)
+      tb_fail($sformatf("no injection plan puts the crowbar inside %s", prot_state_name(target)));
+
+    // Settle at the new advance and first latency
     pwm_cfg[15:8] = 8'(pick_adv);
     apb_write(BVR_REG_PWM_CFG, pwm_cfg);
-    u_err_adc.latency[0] = pick_lat;
+    u_err_adc.latency[0] = pick_lat1;
     wait_periods(2);
+
+    // Force both codes between the request ahead and the first one
     prot_wait_boundary();
-    wait_cycles(int'((req_mod[pick_req] - longint'(pick_adv) + longint'(base_adv) - 80 +
-                      2 * PROT_PERIOD) % PROT_PERIOD));
+    wait_cycles(int'(prot_mod(pick_first - PROT_INJECT_LEAD)));
     @(negedge clk);
     u_err_adc.force_code(0, PROT_OV_CODE, 2);
+    while (!bvr_err_req_o[0]) @(posedge clk);
+    c_first = cycle_count;
+
+    // One more edge so that the first request has been converted
+    @(posedge clk);
+    u_err_adc.latency[0] = pick_lat2;
     reqs = 0;
-    while (reqs < 2) begin
+    while (reqs < 1) begin
       @(posedge clk);
       if (bvr_err_req_o[0]) reqs++;
     end
     c_req = cycle_count;
+
     while (rail_state(0) != BVR_RAIL_FAULT) begin
       @(posedge clk);
       if (cycle_count > c_req + 4 * PROT_PERIOD) tb_fail("OV crowbar never latched");
     end
-    c_fault = cycle_count;
-    delay   = c_fault - c_req - longint'(pick_lat);
+    c_fault    = cycle_count;
+    delay      = c_fault - c_req - longint'(pick_lat2);
+    calibrated = 1'b1;
     for (int p = 0; p < 6; p++) begin
       seen_state[p] = prot_state_prev[p];
       covered[seen_state[p]] = 1'b1;
     end
-    $display("[%0d] OV crowbar: ERR_ADV %0d latency %0d delay %0d states %s %s %s %s %s %s",
-             cycle_count, pick_adv, pick_lat, delay, prot_state_name(seen_state[0]),
-             prot_state_name(seen_state[1]), prot_state_name(seen_state[2]),
-             prot_state_name(seen_state[3]), prot_state_name(seen_state[4]),
-             prot_state_name(seen_state[5]));
+    $display("[%0d] OV crowbar: ERR_ADV %0d latency %0d then %0d gap %0d delay %0d", cycle_count,
+             pick_adv, pick_lat1, pick_lat2, c_req - c_first, delay);
+    $display("[%0d] OV crowbar: planned %s on phase %0d by %0d cycles, states %s %s %s %s %s %s",
+             cycle_count, prot_state_name(target), pick_phase, best,
+             prot_state_name(seen_state[0]), prot_state_name(seen_state[1]),
+             prot_state_name(seen_state[2]), prot_state_name(seen_state[3]),
+             prot_state_name(seen_state[4]), prot_state_name(seen_state[5]));
 
     // Response per phase state
     wait_cycles(16);
@@ -533,7 +625,7 @@ task automatic test_fault_ov_states();
     // Restore and restart
     pwm_cfg[15:8] = 8'(base_adv);
     apb_write(BVR_REG_PWM_CFG, pwm_cfg);
-    u_err_adc.latency[0] = 16;
+    u_err_adc.latency[0] = base_lat;
     prot_restart(0, BVR_FLT_OV, "OV states");
     wait_periods(8);
   end
