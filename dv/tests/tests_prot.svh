@@ -377,29 +377,38 @@ endtask
 // -----------------------------------------------------------------------------
 // OV crowbar at each gate state of a phase
 // -----------------------------------------------------------------------------
-// The first forced sample pulls the duty down to UMIN, so only a cycle latched
-// before that duty update keeps the HS_ON and DEAD_HL windows measured at the
-// base settings. The second sample gets its own converter latency, which places
-// the crowbar inside such a window.
+// The first forced sample pulls the duty down to UMIN, and the duty of a
+// regulating rail moves by several cycles from one slot to the next. The plan
+// therefore fixes only ERR_ADV and the first latency ahead of time. Each slot
+// is then checked against the edges predicted from the values the phases have
+// latched, or will latch, and the codes are forced in the first slot that
+// places the crowbar inside the target state.
 localparam int     PROT_LAT_MIN      = 2;
 localparam int     PROT_LAT_MAX      = 16;
 localparam int     PROT_ADV_SPAN     = 54;
 localparam longint PROT_MARGIN_MIN   = 2;
 localparam longint PROT_MARGIN_WIDE  = 4;
-localparam longint PROT_MARGIN_LS_ON = 32;
-localparam longint PROT_INJECT_LEAD  = 20;
+localparam longint PROT_MARGIN_FIRST = 16;
 localparam longint PROT_DELAY_GUESS  = 6;
+localparam longint PROT_SLOT_PERIODS = 16;
+localparam longint PROT_TICKS        = 32;
+localparam longint PROT_HARD_FLOOR   = 10;
+localparam longint PROT_DT_MAX       = 205;
 
 function automatic longint prot_mod(longint value);
   return ((value % PROT_PERIOD) + PROT_PERIOD) % PROT_PERIOD;
 endfunction
 
+function automatic longint prot_min(longint a, longint b);
+  return (a < b) ? a : b;
+endfunction
+
 // Windows are in cycles after the LS-off edge, lead is from latch to LS off,
 // and duty_lag runs from an error request to its duty update.
-task automatic prot_phase_windows(output longint start_mod[6], output longint hs_on_rel[6],
-                                  output longint hs_off_rel[6], output longint ls_on_rel[6],
-                                  output longint lead[6], output longint req_mod[$],
-                                  output longint duty_lag);
+task automatic prot_phase_windows(output longint start_mod[6], output longint start_fine[6],
+                                  output longint hs_on_rel[6], output longint hs_off_rel[6],
+                                  output longint ls_on_rel[6], output longint lead[6],
+                                  output longint req_mod[$], output longint duty_lag);
   longint t0;
   longint last_req;
   longint latch_mod[6];
@@ -425,6 +434,7 @@ task automatic prot_phase_windows(output longint start_mod[6], output longint hs
 
   for (int p = 0; p < 6; p++) begin
     start_mod[p]  = prot_mod(prot_ls_fall_cyc[p] - t0);
+    start_fine[p] = prot_ls_fall_tick[p] - PROT_TICKS * prot_ls_fall_cyc[p];
     hs_on_rel[p]  = prot_mod(prot_hs_rise_cyc[p] - prot_ls_fall_cyc[p]);
     hs_off_rel[p] = prot_mod(prot_hs_fall_cyc[p] - prot_ls_fall_cyc[p]);
     ls_on_rel[p]  = prot_mod(prot_ls_rise_cyc[p] - prot_ls_fall_cyc[p]);
@@ -434,26 +444,71 @@ task automatic prot_phase_windows(output longint start_mod[6], output longint hs
   tb_check(duty_lag > 0, "no duty update seen after an error request");
 endtask
 
-// Depth of cycle `at` inside the target state of one phase, -1 when outside.
-// A cycle latched within a cycle of the duty update, or after it, is trusted
-// only for DEAD_LH and LS_ON, because the lower duty can only bring LS on
-// earlier.
+// Depth of cycle `at` inside the target state of one phase, -1 when outside,
+// from the windows measured at the base settings. A cycle latched after the
+// first duty update is taken to run at UMIN.
 function automatic longint prot_state_margin(int target, longint at, longint start, longint lead,
                                              longint hs_on, longint hs_off, longint ls_on,
-                                             longint update);
+                                             longint update, longint umin_cycles);
   longint rel;
   longint latch;
-  bit     old_duty;
+  longint pulse_end;
+  longint dead_end;
   longint low;
   longint high;
 
-  rel      = prot_mod(at - start);
-  latch    = at - rel - lead;
-  old_duty = (latch <= update - 2);
+  rel       = prot_mod(at - start);
+  latch     = at - rel - lead;
+  pulse_end = hs_off;
+  dead_end  = ls_on;
+  if (latch > update - 2 && latch < update + 1) return -1;
+  if (latch >= update + 1) begin
+    pulse_end = hs_on + umin_cycles;
+    dead_end  = pulse_end + ls_on - hs_off;
+  end
 
   case (target)
     PROT_PH_DEAD_LH: begin
       low  = 0;
+      high = hs_on;
+    end
+    PROT_PH_HS_ON: begin
+      low  = hs_on;
+      high = pulse_end;
+    end
+    PROT_PH_DEAD_HL: begin
+      low  = pulse_end;
+      high = dead_end;
+    end
+    default: begin
+      low  = dead_end;
+      high = PROT_PERIOD;
+    end
+  endcase
+
+  if (rel < low || rel >= high) return -1;
+  return prot_min(rel - low, high - 1 - rel);
+endfunction
+
+// Same depth from the edges of one cycle, predicted in ticks as in the
+// switching cycle table and stamped like the gate monitor
+function automatic longint prot_cycle_margin(int target, longint at, longint start_tick,
+                                             longint dt_lh, longint duty, longint dt_hl);
+  longint ls_off;
+  longint hs_on;
+  longint hs_off;
+  longint ls_on;
+  longint low;
+  longint high;
+
+  ls_off = start_tick / PROT_TICKS;
+  hs_on  = (start_tick + dt_lh) / PROT_TICKS;
+  hs_off = (start_tick + dt_lh + duty) / PROT_TICKS;
+  ls_on  = (start_tick + dt_lh + duty + dt_hl) / PROT_TICKS;
+
+  case (target)
+    PROT_PH_DEAD_LH: begin
+      low  = ls_off;
       high = hs_on;
     end
     PROT_PH_HS_ON: begin
@@ -466,13 +521,32 @@ function automatic longint prot_state_margin(int target, longint at, longint sta
     end
     default: begin
       low  = ls_on;
-      high = PROT_PERIOD;
+      high = ls_off + PROT_PERIOD;
     end
   endcase
 
-  if ((target == PROT_PH_HS_ON || target == PROT_PH_DEAD_HL) && !old_duty) return -1;
-  if (rel < low || rel >= high) return -1;
-  return (rel - low < high - 1 - rel) ? rel - low : high - 1 - rel;
+  if (at < low || at >= high) return -1;
+  return prot_min(at - low, high - 1 - at);
+endfunction
+
+function automatic longint prot_dead_time(longint value);
+  if (value < PROT_HARD_FLOOR) return PROT_HARD_FLOOR;
+  if (value > PROT_DT_MAX) return PROT_DT_MAX;
+  return value;
+endfunction
+
+function automatic longint prot_cycle_duty(longint duty, longint trim, longint dt_lh, longint dt_hl,
+                                           longint min_pulse);
+  longint d_min;
+  longint d_max;
+  longint value;
+
+  d_min = PROT_TICKS + min_pulse;
+  d_max = 10240 - dt_lh - dt_hl - d_min;
+  value = duty + trim;
+  if (value < d_min) return d_min;
+  if (value > d_max) return d_max;
+  return value;
 endfunction
 
 task automatic test_fault_ov_states();
@@ -480,6 +554,7 @@ task automatic test_fault_ov_states();
   bit          calibrated;
   longint      delay;
   longint      start_mod[6];
+  longint      start_fine[6];
   longint      hs_on_rel[6];
   longint      hs_off_rel[6];
   longint      ls_on_rel[6];
@@ -487,27 +562,42 @@ task automatic test_fault_ov_states();
   longint      req_mod[$];
   longint      duty_lag;
   logic [31:0] pwm_cfg;
+  logic [31:0] clamp_cfg;
   int          base_adv;
   int          base_lat;
+  longint      min_pulse;
+  longint      umin;
 
   prot_start(0);
   for (int s = 0; s < 5; s++) covered[s] = 1'b0;
   calibrated = 1'b0;
   delay      = PROT_DELAY_GUESS;
   apb_read(BVR_REG_PWM_CFG, pwm_cfg);
-  base_adv = int'(pwm_cfg[15:8]);
-  base_lat = u_err_adc.latency[0];
+  apb_read(BVR_REG_COMP_CLAMP, clamp_cfg);
+  base_adv  = int'(pwm_cfg[15:8]);
+  min_pulse = longint'(pwm_cfg[7:0]);
+  umin      = longint'(clamp_cfg[13:0]);
+  base_lat  = u_err_adc.latency[0];
 
   for (int iter = 0; iter < 24; iter++) begin
     int     target;
     longint cap;
+    longint need;
     longint best;
-    int     pick_adv;
+    int     pick_step;
     int     pick_lat1;
-    int     pick_lat2;
-    int     pick_phase;
-    longint pick_first;
-    longint pick_gap;
+    int     plan_phase;
+    int     plan_lat2;
+    longint plan_margin;
+    longint t_b;
+    longint req_pos[6];
+    longint req_gap[6];
+    longint r1;
+    longint r2;
+    longint update1;
+    longint latch_cyc[6];
+    longint latch_duty[6];
+    bit     committed;
     longint c_first;
     longint c_req;
     longint c_fault;
@@ -522,13 +612,17 @@ task automatic test_fault_ov_states();
              !covered[PROT_PH_DEAD_LH] ? PROT_PH_DEAD_LH :
              !covered[PROT_PH_DEAD_HL] ? PROT_PH_DEAD_HL :
              !covered[PROT_PH_HS_ON]   ? PROT_PH_HS_ON : PROT_PH_LS_ON;
-    cap    = (target == PROT_PH_LS_ON) ? PROT_MARGIN_LS_ON : PROT_MARGIN_WIDE;
+    cap    = (target == PROT_PH_LS_ON) ? 2 * PROT_MARGIN_FIRST : PROT_MARGIN_WIDE;
+    need   = !calibrated ? PROT_MARGIN_FIRST :
+             (target == PROT_PH_HS_ON || target == PROT_PH_LS_ON) ? PROT_MARGIN_WIDE :
+             PROT_MARGIN_MIN;
 
     // Measure at the base settings
-    prot_phase_windows(start_mod, hs_on_rel, hs_off_rel, ls_on_rel, lead, req_mod, duty_lag);
+    prot_phase_windows(start_mod, start_fine, hs_on_rel, hs_off_rel, ls_on_rel, lead, req_mod,
+                       duty_lag);
     tb_check(req_mod.size() == 6, $sformatf("%0d error requests in a period", req_mod.size()));
 
-    // Plan
+    // Advance and first latency
     best = -1;
     for (int adv_step = 0; adv_step < PROT_ADV_SPAN && best < cap; adv_step++)
       for (int lat1 = PROT_LAT_MAX; lat1 >= PROT_LAT_MIN && best < cap; lat1--)
@@ -537,68 +631,152 @@ task automatic test_fault_ov_states();
             for (int p = 0; p < 6 && best < cap; p++) begin
               longint first;
               longint gap;
-              longint update;
               longint at;
               longint margin;
 
-              first  = req_mod[r] - longint'(adv_step);
-              gap    = prot_mod(req_mod[(r + 1) % req_mod.size()] - req_mod[r]);
-              update = first + longint'(lat1) + duty_lag - longint'(base_lat);
-              at     = first + gap + longint'(lat2) + delay - 1;
-              margin = prot_state_margin(target, at, start_mod[p], lead[p], hs_on_rel[p],
-                                         hs_off_rel[p], ls_on_rel[p], update);
+              first   = req_mod[r] - longint'(adv_step);
+              gap     = prot_mod(req_mod[(r + 1) % req_mod.size()] - req_mod[r]);
+              update1 = first + longint'(lat1) + duty_lag - longint'(base_lat);
+              at      = first + gap + longint'(lat2) + delay - 1;
+              margin  = prot_state_margin(target, at, start_mod[p], lead[p], hs_on_rel[p],
+                                          hs_off_rel[p], ls_on_rel[p], update1,
+                                          umin / PROT_TICKS);
               if (margin > best) begin
-                best       = margin;
-                pick_adv   = base_adv + adv_step;
-                pick_lat1  = lat1;
-                pick_lat2  = lat2;
-                pick_phase = p;
-                pick_first = first;
-                pick_gap   = gap;
+                best      = margin;
+                pick_step = adv_step;
+                pick_lat1 = lat1;
               end
             end
     if (best < PROT_MARGIN_MIN)
-      tb_fail($sformatf("no injection plan puts the crowbar inside %s", prot_state_name(target)));
+      tb_fail($sformatf("no advance puts the crowbar inside %s", prot_state_name(target)));
 
-    // Settle at the new advance and first latency
-    pwm_cfg[15:8] = 8'(pick_adv);
+    pwm_cfg[15:8] = 8'(base_adv + pick_step);
     apb_write(BVR_REG_PWM_CFG, pwm_cfg);
     u_err_adc.latency[0] = pick_lat1;
     wait_periods(2);
 
-    // Force both codes between the request ahead and the first one
-    prot_wait_boundary();
-    wait_cycles(int'(prot_mod(pick_first - PROT_INJECT_LEAD)));
-    @(negedge clk);
-    u_err_adc.force_code(0, PROT_OV_CODE, 2);
-    while (!bvr_err_req_o[0]) @(posedge clk);
-    c_first = cycle_count;
-
-    // One more edge so that the first request has been converted
-    @(posedge clk);
-    u_err_adc.latency[0] = pick_lat2;
-    reqs = 0;
-    while (reqs < 1) begin
-      @(posedge clk);
-      if (bvr_err_req_o[0]) reqs++;
+    // Slot by slot, with the edges predicted from what each phase latches
+    for (int r = 0; r < req_mod.size(); r++) begin
+      req_pos[r] = prot_mod(req_mod[r] - longint'(pick_step));
+      req_gap[r] = prot_mod(req_mod[(r + 1) % req_mod.size()] - req_mod[r]);
     end
-    c_req = cycle_count;
+    for (int p = 0; p < 6; p++) latch_cyc[p] = -1;
+    prot_wait_boundary();
+    t_b       = cycle_count;
+    committed = 1'b0;
+    c_first   = -1;
+    c_req     = -1;
+    r1        = -1;
+    r2        = -1;
+    while (c_req < 0) begin
+      bit     slot;
+      longint gap;
+      longint now;
+
+      @(posedge clk);
+      now = cycle_count;
+      for (int p = 0; p < 6; p++)
+        if (u_dut.bvr_dpwm_latch[p]) begin
+          latch_cyc[p]  = now;
+          latch_duty[p] = prot_cycle_duty(longint'(u_dut.bvr_comp_duty[13:0]),
+                                          longint'($signed(u_dut.bvr_prot_trim[p*10+:10])),
+                                          prot_dead_time(longint'(u_dut.bvr_opt_dt_lh[p*8+:8])),
+                                          prot_dead_time(longint'(u_dut.bvr_opt_dt_hl[p*8+:8])),
+                                          min_pulse);
+        end
+
+      slot = 1'b0;
+      gap  = 0;
+      for (int r = 0; r < req_mod.size(); r++)
+        if (prot_mod(now + 2 - t_b) == req_pos[r]) begin
+          slot = 1'b1;
+          gap  = req_gap[r];
+        end
+
+      // Choose the phase and second latency two cycles ahead of each request,
+      // and again ahead of the second one with the first update in place
+      if ((slot && !committed && now >= t_b + PROT_PERIOD) || (committed && now == r2 - 2)) begin
+        longint first;
+        longint second;
+
+        first   = committed ? r1 : now + 2;
+        second  = committed ? r2 : now + 2 + gap;
+        update1 = first + longint'(pick_lat1) + duty_lag - longint'(base_lat);
+        best    = -1;
+        for (int p = 0; p < 6; p++)
+          for (int lat2 = PROT_LAT_MAX; lat2 >= PROT_LAT_MIN; lat2--) begin
+            longint at;
+            longint start;
+            longint latch;
+            longint dt_lh;
+            longint dt_hl;
+            longint duty;
+            longint margin;
+
+            if (committed && p != plan_phase) continue;
+            at    = second + longint'(lat2) + delay - 1;
+            start = at - prot_mod(at - t_b - start_mod[p]);
+            latch = start - lead[p];
+            dt_lh = prot_dead_time(longint'(u_dut.bvr_opt_dt_lh[p*8+:8]));
+            dt_hl = prot_dead_time(longint'(u_dut.bvr_opt_dt_hl[p*8+:8]));
+            duty  = prot_cycle_duty(longint'(u_dut.bvr_comp_duty[13:0]),
+                                    longint'($signed(u_dut.bvr_prot_trim[p*10+:10])), dt_lh,
+                                    dt_hl, min_pulse);
+            if (latch <= now) begin
+              duty = (latch_cyc[p] == latch) ? latch_duty[p] : -1;
+            end else if (now < update1 + 1 && latch >= update1 + 1) begin
+              duty = prot_cycle_duty(umin, longint'($signed(u_dut.bvr_prot_trim[p*10+:10])),
+                                     dt_lh, dt_hl, min_pulse);
+            end else if (now < update1 + 1 && latch > update1 - 2) begin
+              duty = -1;
+            end
+            margin = (duty < 0) ? -1 :
+                     prot_cycle_margin(target, at, PROT_TICKS * start + start_fine[p], dt_lh,
+                                       duty, dt_hl);
+            if (margin > best) begin
+              best      = margin;
+              plan_lat2 = lat2;
+              if (!committed) plan_phase = p;
+            end
+          end
+
+        if (!committed && best >= need) begin
+          u_err_adc.force_code(0, PROT_OV_CODE, 2);
+          committed   = 1'b1;
+          r1          = first;
+          r2          = second;
+          plan_margin = best;
+        end else if (committed) begin
+          u_err_adc.latency[0] = plan_lat2;
+          plan_margin          = best;
+        end
+      end
+
+      if (committed && bvr_err_req_o[0]) begin
+        if (c_first < 0) c_first = now;
+        else c_req = now;
+      end
+      if (!committed && now > t_b + PROT_SLOT_PERIODS * PROT_PERIOD)
+        tb_fail($sformatf("no slot in %0d periods puts the crowbar inside %s", PROT_SLOT_PERIODS,
+                          prot_state_name(target)));
+    end
 
     while (rail_state(0) != BVR_RAIL_FAULT) begin
       @(posedge clk);
       if (cycle_count > c_req + 4 * PROT_PERIOD) tb_fail("OV crowbar never latched");
     end
     c_fault    = cycle_count;
-    delay      = c_fault - c_req - longint'(pick_lat2);
+    delay      = c_fault - c_req - longint'(u_err_adc.latency[0]);
     calibrated = 1'b1;
     for (int p = 0; p < 6; p++) begin
       seen_state[p] = prot_state_prev[p];
       covered[seen_state[p]] = 1'b1;
     end
-    $display("[%0d] OV crowbar: ERR_ADV %0d latency %0d then %0d gap %0d delay %0d", cycle_count,
-             pick_adv, pick_lat1, pick_lat2, c_req - c_first, delay);
+    $display("[%0d] OV crowbar: ERR_ADV %0d latency %0d then %0d, requests %0d and %0d cycles late, delay %0d",
+             cycle_count, base_adv + pick_step, pick_lat1, u_err_adc.latency[0], c_first - r1,
+             c_req - r2, delay);
     $display("[%0d] OV crowbar: planned %s on phase %0d by %0d cycles, states %s %s %s %s %s %s",
-             cycle_count, prot_state_name(target), pick_phase, best,
+             cycle_count, prot_state_name(target), plan_phase, plan_margin,
              prot_state_name(seen_state[0]), prot_state_name(seen_state[1]),
              prot_state_name(seen_state[2]), prot_state_name(seen_state[3]),
              prot_state_name(seen_state[4]), prot_state_name(seen_state[5]));
