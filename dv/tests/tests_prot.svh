@@ -377,12 +377,10 @@ endtask
 // -----------------------------------------------------------------------------
 // OV crowbar at each gate state of a phase
 // -----------------------------------------------------------------------------
-// The first forced sample pulls the duty down to UMIN, and the duty of a
-// regulating rail moves by several cycles from one slot to the next. The plan
-// therefore fixes only ERR_ADV and the first latency ahead of time. Each slot
-// is then checked against the edges predicted from the values the phases have
-// latched, or will latch, and the codes are forced in the first slot that
-// places the crowbar inside the target state.
+// The first forced sample pulls the duty down to UMIN, and the loop moves the
+// duty by several cycles between slots. ERR_ADV and the first latency are set
+// two periods ahead, and the codes are forced in the first slot whose predicted
+// edges put the crowbar inside the target state.
 localparam int     PROT_LAT_MIN      = 2;
 localparam int     PROT_LAT_MAX      = 16;
 localparam int     PROT_ADV_SPAN     = 54;
@@ -403,8 +401,8 @@ function automatic longint prot_min(longint a, longint b);
   return (a < b) ? a : b;
 endfunction
 
-// Windows are in cycles after the LS-off edge, lead is from latch to LS off,
-// and duty_lag runs from an error request to its duty update.
+// Windows are in cycles after LS off. The lead runs from latch to LS off and
+// the duty lag from an error request to its duty update.
 task automatic prot_phase_windows(output longint start_mod[6], output longint start_fine[6],
                                   output longint hs_on_rel[6], output longint hs_off_rel[6],
                                   output longint ls_on_rel[6], output longint lead[6],
@@ -490,8 +488,7 @@ function automatic longint prot_state_margin(int target, longint at, longint sta
   return prot_min(rel - low, high - 1 - rel);
 endfunction
 
-// Same depth from the edges of one cycle, predicted in ticks as in the
-// switching cycle table and stamped like the gate monitor
+// Depth from the predicted tick edges of one cycle
 function automatic longint prot_cycle_margin(int target, longint at, longint start_tick,
                                              longint dt_lh, longint duty, longint dt_hl);
   longint ls_off;
@@ -655,7 +652,7 @@ task automatic test_fault_ov_states();
     u_err_adc.latency[0] = pick_lat1;
     wait_periods(2);
 
-    // Slot by slot, with the edges predicted from what each phase latches
+    // Injection slot
     for (int r = 0; r < req_mod.size(); r++) begin
       req_pos[r] = prot_mod(req_mod[r] - longint'(pick_step));
       req_gap[r] = prot_mod(req_mod[(r + 1) % req_mod.size()] - req_mod[r]);
@@ -693,8 +690,9 @@ task automatic test_fault_ov_states();
           gap  = req_gap[r];
         end
 
-      // Choose the phase and second latency two cycles ahead of each request,
-      // and again ahead of the second one with the first update in place
+      // The converter takes its latency at the request, so the choice is made
+      // two cycles ahead. It is made again before the second request, once the
+      // first update has been latched.
       if ((slot && !committed && now >= t_b + PROT_PERIOD) || (committed && now == r2 - 2)) begin
         longint first;
         longint second;
