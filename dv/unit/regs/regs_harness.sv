@@ -2,6 +2,13 @@
 // regs_harness.sv : register block stimulus and checks, one build
 // =============================================================================
 
+// Every task and the larger functions are kept out of line (no_inline_task),
+// because inlining them into the test sequence gave about 57 MB of C++ and a
+// six-minute build. Verilator reports IMPURE for out-of-line tasks that touch
+// module signals. It is waived because these tasks run only from the test
+// process, and the DUT's combinational logic is evaluated on the same clock,
+// delay and start triggers as when the tasks are inlined.
+// verilator lint_off IMPURE
 module regs_harness #(
     parameter int RAILS = 1
 ) (
@@ -295,6 +302,7 @@ module regs_harness #(
   endfunction
 
   function automatic logic [31:0] coef_bank(int word);
+    /*verilator no_inline_task*/
     case (word)
       0:       return {BVR_RST_B1, BVR_RST_B0};
       1:       return {BVR_RST_A1, BVR_RST_B2};
@@ -305,6 +313,7 @@ module regs_harness #(
 
   function automatic void spec(input logic [11:0] addr, output access_e access,
                                output logic [31:0] reset, output logic [31:0] mask);
+    /*verilator no_inline_task*/
     int offset;
     access = NONE;
     reset  = '0;
@@ -397,6 +406,7 @@ module regs_harness #(
   int errors = 0;
 
   function automatic void check(bit condition, string message);
+    /*verilator no_inline_task*/
     if (!condition) begin
       errors++;
       if (errors <= 20) $display("[%0t] regs %0d-rail: %s", $time, RAILS, message);
@@ -409,6 +419,7 @@ module regs_harness #(
   task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata,
                           output bit slverr, input bit strobe_period = 1'b0);
+    /*verilator no_inline_task*/
     int waits = 0;
     @(negedge clk);
     psel    = 1'b1;
@@ -439,6 +450,7 @@ module regs_harness #(
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF);
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     bit slverr;
     apb_xfer(1'b1, addr, data, strb, rdata, slverr);
@@ -446,6 +458,7 @@ module regs_harness #(
   endtask
 
   task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected);
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     bit slverr;
     apb_xfer(1'b0, addr, '0, '0, rdata, slverr);
@@ -455,6 +468,7 @@ module regs_harness #(
   endtask
 
   task automatic period_strobe();
+    /*verilator no_inline_task*/
     @(negedge clk);
     period = 1'b1;
     @(negedge clk);
@@ -462,6 +476,7 @@ module regs_harness #(
   endtask
 
   task automatic do_reset();
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -483,6 +498,7 @@ module regs_harness #(
 
   function automatic logic [31:0] merge(logic [11:0] addr, logic [31:0] old, logic [31:0] data,
                                         logic [3:0] strb, logic [31:0] mask);
+    /*verilator no_inline_task*/
     logic [31:0] bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     logic [31:0] value = (old & ~(bytes & mask)) | (data & bytes & mask);
     if (addr >= 12'h240 && addr < 12'h258) begin
@@ -493,6 +509,7 @@ module regs_harness #(
   endfunction
 
   function automatic logic [31:0] shadow(logic [11:0] addr);
+    /*verilator no_inline_task*/
     access_e access;
     logic [31:0] reset;
     logic [31:0] mask;
@@ -503,6 +520,7 @@ module regs_harness #(
 
   // Live outputs against the model, fields placed as in the map
   task automatic check_live(string where);
+    /*verilator no_inline_task*/
     logic [31:0] w;
     w = shadow(12'h008);
     check(rail_en === w[RAILS-1:0], {where, ": RAIL_EN"});
@@ -574,6 +592,7 @@ module regs_harness #(
 
   // Coefficients, dead-time shadows and the learn select drive their outputs at once
   task automatic check_direct(string where);
+    /*verilator no_inline_task*/
     check(learn_sel === shadow(12'h094) [4:0], {where, ": LEARN_SEL"});
     for (int r = 0; r < RAILS; r++) begin
       logic [11:0] base = at('h100 + 'h40 * r);
@@ -595,6 +614,7 @@ module regs_harness #(
   // Every word of the map and a few misaligned addresses, then RO and
   // unmapped writes, which must leave every register as it was
   task automatic test_reset_values();
+    /*verilator no_inline_task*/
     access_e access;
     logic [31:0] reset;
     logic [31:0] mask;
@@ -634,6 +654,7 @@ module regs_harness #(
 
   // Random read-write traffic with byte strobes against the model
   task automatic test_rw_random();
+    /*verilator no_inline_task*/
     logic [11:0] writable[$];
     access_e access;
     logic [31:0] reset;
@@ -671,6 +692,7 @@ module regs_harness #(
   // Shadow to live at the boundary, UPDATE_PENDING, and a write that lands
   // in the boundary cycle itself
   task automatic test_shadow_live();
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     bit slverr;
     int loads_before;
@@ -782,6 +804,7 @@ module regs_harness #(
 
   // Learn select acts at once and a LEARN read right after it sees the new entry
   task automatic test_learn_sel();
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     bit slverr;
 
@@ -835,6 +858,7 @@ module regs_harness #(
 
   // Interrupt status, enables, fault clear, counter clear and commit
   task automatic test_events();
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     bit slverr;
     logic [1:0] fault_bits = (RAILS == 2) ? 2'b11 : 2'b01;
@@ -952,6 +976,7 @@ module regs_harness #(
 
   // Requests meeting on one register
   task automatic commit_done_pulse(int rail);
+    /*verilator no_inline_task*/
     @(negedge clk);
     commit_done[rail] = 1'b1;
     @(negedge clk);
@@ -959,6 +984,7 @@ module regs_harness #(
   endtask
 
   task automatic test_races();
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     bit slverr;
 
@@ -1045,6 +1071,7 @@ module regs_harness #(
 
   // Read-only views of unit outputs
   task automatic test_ro_views();
+    /*verilator no_inline_task*/
     for (int n = 0; n < 20; n++) begin
       seq_state    = (RAILS * 2)'($urandom);
       seq_nactive  = (RAILS * 3)'($urandom);
@@ -1118,6 +1145,7 @@ module regs_harness #(
 
   // Reset held over an access, and reset during an access
   task automatic test_reset_access();
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     bit slverr;
     int waits;
@@ -1192,6 +1220,7 @@ module regs_harness #(
   // at that edge has been recorded. A transfer in flight completes after the
   // release and counts as written after the reset.
   task automatic test_reset_traffic();
+    /*verilator no_inline_task*/
     logic [11:0] writable[$];
     access_e     access;
     logic [31:0] reset;

@@ -41,11 +41,13 @@
 
   // Shift and in-place mask of one header field
   function automatic void view_field(string name, int lsb, int width);
+    /*verilator no_inline_task*/
     rtl_view[{name, "_SHIFT"}] = 32'(lsb);
     rtl_view[{name, "_MASK"}]  = field(lsb, width);
   endfunction
 
   function automatic void fill_rtl_view();
+    /*verilator no_inline_task*/
     // Global addresses
     rtl_view["BVR_REG_ID"]            = 32'(BVR_REG_ID);
     rtl_view["BVR_REG_BUILD"]         = 32'(BVR_REG_BUILD);
@@ -287,6 +289,7 @@
   // Every constant of the C table against the RTL, every RTL name in the C
   // table, and every object-like macro of the header text in the C table.
   task automatic test_header_map();
+    /*verilator no_inline_task*/
     int    file;
     int    lines = 0;
     int    defines = 0;
@@ -337,6 +340,7 @@
   always @(posedge clk) commit_auto <= commit & ~commit_auto & {RAILS{commit_answer}};
 
   task automatic test_sw_program();
+    /*verilator no_inline_task*/
     int          ops;
     int          kind;
     int          addr;
