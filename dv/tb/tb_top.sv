@@ -322,15 +322,23 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Timing helpers
   // ---------------------------------------------------------------------------
+  // The waiting, APB and rail-start tasks are kept out of line (no_inline_task)
+  // so that each test does not carry its own copy of them. IMPURE is waived
+  // because they run only from test processes, which resume on the same
+  // triggers as the DUT's combinational logic.
+  // verilator lint_off IMPURE
   task automatic wait_cycles(int n);
+    /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
   endtask
 
   task automatic wait_periods(int n);
+    /*verilator no_inline_task*/
     repeat (n * BVR_PERIOD_CYCLES) @(posedge clk);
   endtask
 
   task automatic reset_dut(int cycles);
+    /*verilator no_inline_task*/
     @(negedge clk);
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
@@ -343,12 +351,14 @@ module tb_top;
   task automatic apb_xfer(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata,
                           output logic slverr);
+    /*verilator no_inline_task*/
     bit timeout;
     u_apb.xfer(write, addr, wdata, strb, rdata, slverr, timeout);
     if (timeout) tb_fail($sformatf("APB timeout at 0x%03h", addr));
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [31:0] rdata;
     logic        slverr;
     apb_xfer(1'b1, addr, data, 4'hF, rdata, slverr);
@@ -356,6 +366,7 @@ module tb_top;
   endtask
 
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     logic slverr;
     apb_xfer(1'b0, addr, 32'h0, 4'h0, data, slverr);
     tb_check(!slverr, $sformatf("PSLVERR on read of 0x%03h", addr));
@@ -411,6 +422,7 @@ module tb_top;
   task automatic program_comp(int rail, logic [15:0] b0, logic [15:0] b1, logic [15:0] b2,
                               logic [15:0] a1, logic [15:0] a2, logic [15:0] a3,
                               logic [4:0] shift);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     apb_write(rail_reg(rail, BVR_RREG_COEF01), {b1, b0});
     apb_write(rail_reg(rail, BVR_RREG_COEF23), {a1, b2});
@@ -426,6 +438,7 @@ module tb_top;
   endtask
 
   task automatic program_comp_default(int rail, bit soft_start = 1'b0);
+    /*verilator no_inline_task*/
     int b0;
     int b1;
     int b2;
@@ -442,6 +455,7 @@ module tb_top;
   endfunction
 
   task automatic start_rail(int rail, int mv);
+    /*verilator no_inline_task*/
     logic [31:0] data;
     int          slew;
     longint      limit;
@@ -469,6 +483,8 @@ module tb_top;
     end
     if ($test$plusargs("COEF_TB")) program_comp_default(rail, 1'b0);
   endtask
+
+  // verilator lint_on IMPURE
 
   // ---------------------------------------------------------------------------
   // Tests
