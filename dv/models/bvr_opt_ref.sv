@@ -424,8 +424,12 @@ module bvr_opt_ref #(
   // ---------------------------------------------------------------------------
   // Verdict rules
   // ---------------------------------------------------------------------------
+  // A reversal clears the last accept, so an accept after reversals keeps its
+  // step. The rules leave this case open, and this is the design's choice as
+  // seen at the gates.
   function automatic void reversal(input int code);
-    groups[code].shorter = !groups[code].shorter;
+    groups[code].accepted = 1'b0;
+    groups[code].shorter  = !groups[code].shorter;
     groups[code].step    = (groups[code].step > 1) ? groups[code].step / 2 : 1;
     groups[code].settled = 1'b1;
     if (groups[code].counting) groups[code].run = groups[code].run + 1;
