@@ -685,7 +685,9 @@ Inconclusive, afterwards                      Direction reverses, step halves
 
 An inconclusive verdict after the group's first accept or reversal is a
 reversal in every respect, like A better, so a step that straddles the minimum
-with equal loss at A and B is halved rather than repeated. A clamp skip is not
+with equal loss at A and B is halved rather than repeated. A reversal clears
+the group's last accept, so the step doubles only on an accept whose previous
+decision of the group was an accept in the same direction. A clamp skip is not
 a decision and is not a reversal.
 
 Every accepted value is also written to the rail's current band as a learned
