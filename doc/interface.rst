@@ -416,25 +416,25 @@ cause bit of a rail is clear, the rail returns to OFF and restarts from soft
 start if it is enabled. Stage-fault and shoot-through flags count only after
 they have been seen high on 2 consecutive cycles after the synchronizer.
 
-=======================  ======================================  ==========================
-Event                    Detection                               Response
-=======================  ======================================  ==========================
-Overcurrent, cycle       Raw phase-current sample above          ``oc_cut`` for that phase
-                         ``OC_LIMIT``, before median and range   (section 4.3), counted
-Overcurrent, persistent  Filtered sample above ``OC_LIMIT`` in    Rail fault OC, all off
+=======================  ============================================  ================================
+Event                    Detection                                     Response
+=======================  ============================================  ================================
+Overcurrent, cycle       Raw phase-current sample above ``OC_LIMIT``,  ``oc_cut`` for that phase
+                         before median and range                       (section 4.3), counted
+Overcurrent, persistent  Filtered sample above ``OC_LIMIT`` in         Rail fault OC, all off
                          ``OC_PERSIST`` consecutive periods
-Overvoltage              Error above ``OV_THR`` on 2 consecutive  Rail fault OV, crowbar
+Overvoltage              Error above ``OV_THR`` on 2 consecutive       Rail fault OV, crowbar
                          samples
-Undervoltage             Error below ``UV_THR`` on ``UV_COUNT``   Rail fault UV, all off
+Undervoltage             Error below ``UV_THR`` on ``UV_COUNT``        Rail fault UV, all off
                          consecutive samples, in REGULATE
-Stage fault              Qualified flag of any phase of the rail  Rail fault STAGE, all off
-Error ADC stale          Section 5.3                             Rail fault ERR_STALE, all off
-Error ADC frozen         Section 5.3                             Rail fault ERR_FROZEN, all off
-Shoot-through            Qualified flag, one event per rising     Back-off and floor raise
-                         edge                                    (section 9), counted, IRQ
-Shoot-through at 205     Both floors of the phase already at     Rail fault SHOOT, all off
-                         205                                     
-=======================  ======================================  ==========================
+Stage fault              Qualified flag of any phase of the rail       Rail fault STAGE, all off
+Error ADC stale          Section 5.3                                   Rail fault ERR_STALE, all off
+Error ADC frozen         Section 5.3                                   Rail fault ERR_FROZEN, all off
+Shoot-through            Qualified flag, one event per rising edge     Back-off and floor raise
+                                                                       (section 9), counted, IRQ
+Shoot-through at 205     Every edge to be backed off already has its   Rail fault SHOOT, all off
+                         floor at 205 (section 9)
+=======================  ============================================  ================================
 
 Every cause latches in SOFT_START and REGULATE. A stage fault also latches in
 OFF and FAULT. The other causes are ignored in OFF and FAULT, so an undervoltage
