@@ -175,23 +175,23 @@ coefficient bank). Each names the test that measured it.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
-| Error sample to updated duty command | at most 24 cycles | 7 cycles worst over 6,534 samples | `6p latency` |
-| 30 A load step at 0.8 V, all six phases, 20 to 50 A | within 30 mV | 18.1 mV droop | `6p load_step` |
-| 30 A load step at 0.8 V, all six phases, 50 to 20 A | within 30 mV | 17.8 mV overshoot | `6p load_step` |
-| Same step with perturbation running (B applied), 20 to 50 A | within 30 mV | 17.8 mV droop | `6p load_step_opt` |
-| Same step with perturbation running, 50 to 20 A | within 30 mV | 16.4 mV overshoot | `6p load_step_opt` |
-| Same step with three phases (documented check) | none | 20.1 mV droop, 51.6 mV overshoot | `6p shed_step` |
-| Steady regulation at 0.6, 0.8 and 1.0 V, 0 to 90 A | +-10 mV | within +-3 mV | `6p regulate_600`, `_800`, `_1000` |
+| Error sample to updated duty command | at most 24 cycles | 7 cycles worst over 6,530 samples | `6p latency` |
+| 30 A load step at 0.8 V, all six phases, 20 to 50 A | within 30 mV | 18.3 mV droop | `6p load_step` |
+| 30 A load step at 0.8 V, all six phases, 50 to 20 A | within 30 mV | 21.3 mV overshoot | `6p load_step` |
+| Same step with perturbation running (B applied), 20 to 50 A | within 30 mV | 18.9 mV droop | `6p load_step_opt` |
+| Same step with perturbation running, 50 to 20 A | within 30 mV | 16.6 mV overshoot | `6p load_step_opt` |
+| Same step with three phases (documented check) | none | 18.6 mV droop, 60.4 mV overshoot | `6p shed_step` |
+| Steady regulation at 0.6, 0.8 and 1.0 V, 0 to 90 A | +-10 mV | within +-1.9 mV | `6p regulate_600`, `_800`, `_1000` |
 | Input power above the grid minimum at 20 A, 140 ms after `OPT_EN` | within 0.2% within 1.5 s | 0.184%, 130 decisions, convergence not reported | `6p opt_conv_20a` |
 | Input power above the grid minimum at 60 A, 140 ms after `OPT_EN` | within 0.2% within 1.5 s | 0.375%, 130 decisions, convergence not reported | `6p opt_conv_60a` |
 | Optimizer reference model against the dead times at the gates, both runs above | no mismatch | 0 mismatches over 1,647,230 edge periods each | `6p opt_conv_20a`, `_60a` (`+OPT_REF`) |
 | Dead time below its floor under outliers, stuck input ADC, load toggle, ripple and ramps | never | never (smallest margin 0 ticks) | `6p dist_outliers`, `_stuck_iin`, `_toggle`, `_ripple`, `_ramp`, `_combined` |
-| Residue of dP over 12 groups on a linear load ramp | unbiased | mean 214 against a spread of 2,403 | `6p opt_load_ramp` |
+| Residue of dP over 12 groups on a linear load ramp | unbiased | mean 1,028 against a spread of 2,481 (converter noise alone 1,326) | `6p opt_load_ramp` |
 | Restart 1 ms after a fault at 0.8 V and 0.1 A, output left charged | within 30 mV, no fault, current above -5 A | 0.7319 to 0.8004 V, -4.58 A lowest | `6p restart_800` |
 | Restart into a charged output at 1.0 V | as above | 0.9308 to 1.0006 V, -5.48 A lowest | `6p restart_1000` |
 | Start from 0.5 V to 0.8 V, and from 1.0 V to 0.6 V | no fault | 0.4999 to 0.8005 V, 0.5986 to 1.0211 V | `6p precharge_500_800`, `_1000_600` |
-| Peak phase current, output shorted in soft start | near the 40 A limit | 42.3 A | `6p short_soft_start` |
-| Output at shutdown, error ADC frozen at -3 at 0.6 V | shut down | 0.727 V peak | `6p fault_err_frozen` |
+| Peak phase current, output shorted in soft start | near the 40 A limit | 42.5 A | `6p short_soft_start` |
+| Output at shutdown, error ADC frozen at -3 at 0.6 V | shut down | 0.726 V peak | `6p fault_err_frozen` |
 | Compensator fixed point against SciPy lfilter | bound 9.4 ticks | 2.3 ticks worst | `dv/models/comp_lfilter.py` (run by `make test`) |
 
 The grid minimum is the present input power less the dead-time loss of the
@@ -210,10 +210,10 @@ steps, so they are documented checks.
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
 | Error sample to updated duty command, each rail | at most 24 cycles | 7 cycles, 8 on rail B when both rails sample in one cycle | `4p2 latency_two` |
-| Rail A step, four phases, 10 to 30 A at 0.8 V | none | 18.1 mV droop, 18.1 mV overshoot | `4p2 load_step_a` |
-| Rail B step, two phases, 5 to 15 A at 0.8 V | none | 15.8 mV droop, 15.3 mV overshoot | `4p2 load_step_b` |
-| Steady rail during the other rail's step | +-10 mV | within 1.5 mV | `4p2 load_step_a`, `_b` |
-| Rail left regulating during a fault on the other rail | +-10 mV | within 2 mV | `4p2 fault_one_rail` |
+| Rail A step, four phases, 10 to 30 A at 0.8 V | none | 18.6 mV droop, 18.0 mV overshoot | `4p2 load_step_a` |
+| Rail B step, two phases, 5 to 15 A at 0.8 V | none | 15.8 mV droop, 15.4 mV overshoot | `4p2 load_step_b` |
+| Steady rail during the other rail's step | +-10 mV | within 1.6 mV | `4p2 load_step_a`, `_b` |
+| Rail left regulating during a fault on the other rail | +-10 mV | 0.7997 to 0.8007 V at 0.8 V | `4p2 fault_one_rail` |
 | Phase-current requests answered, rail A at 0.6 V on three phases, rail B at 1.0 V | every one, none stale | 600 of 600 per switching phase in 300 periods, no reject | `4p2 regulate_two` |
 | Scaled error with one phase, rail A and rail B | K = 21 and 11 | exact over 2,168 and 1,084 samples | `4p2 scale_one` |
 
