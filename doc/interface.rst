@@ -539,16 +539,41 @@ one is valid, and otherwise the table entry of the band and edge type, clamped
 to its floors. A dead-time write from software (``DT_CMD``) loads that phase's
 two edges at the next period boundary.
 
-A qualified shoot-through event on phase ``i`` backs off edges of phase ``i`` by
-``BACKOFF`` ticks at the next period boundary (saturating at 205) and raises
-each backed-off edge's floor to its live value at the flag plus ``BACKOFF``,
-saturated at 205. The edges backed off are those of phase ``i`` that the
-running optimizer group holds shorter than their A setting, or both edges when
-no group is running or the group shortened neither. When every edge to be backed
-off already has its floor at 205, after any software floor write of the same
-boundary, a rail fault is raised instead. Events that arrive before the
-boundary, including in the boundary cycle itself, are applied together as one
-event.
+A qualified shoot-through event on phase ``i`` is charged to the cycle of that
+phase that produced it. This is the last cycle whose ``bvr_dpwm_start`` came in
+or before the clock cycle in which the flag was first high at ``bvr_shoot_i``.
+The qualified event follows that clock cycle by 4 cycles (two synchronizer
+stages and two of qualification), so in terms of the event it is the last cycle
+that started at least 4 cycles earlier. When the power stage raises its flag in
+the clock cycle of the offending edge, this is the cycle that owned the edge,
+because the LS-on edge of a cycle lies at least ``32 + MIN_PULSE`` ticks before
+the next start and the HS-on edge never precedes its own start.
+
+A cycle is charged with the dead times it was latched with (``bvr_dpwm_latch``)
+and with the edges of its phase that the optimizer group held at a B setting
+shorter than A at that latch. The edges an event backs off follow from that
+cycle, as the table below shows.
+
+====================================================  ====================
+Cycle latched with                                    Edges backed off
+====================================================  ====================
+B live, shorter than A on one or both edges           The shortened edges
+No B live, or B shortening neither edge of phase i    Both edges
+====================================================  ====================
+
+The rule holds whether or not the group is still running when the event
+arrives, so a late flag from a B cycle backs off only the edges that B
+shortened, even after another phase's event has discarded the group. At the
+next period boundary the floor of each backed-off edge is raised to the value
+its cycle ran with plus ``BACKOFF``, saturated at 205. The live value of the
+edge, after the loads of the same boundary, moves up by ``BACKOFF``
+(saturating at 205) and is clamped to the new floor. When every edge to be
+backed off already has its floor at 205, after any software floor write of the
+same boundary, a rail fault is raised instead. Events of one phase that arrive
+before the boundary, including in the boundary cycle itself, are applied
+together, with the union of their edges and, on each edge, the largest raise.
+A phase that has started no cycle since reset is charged with 205 ticks on
+both edges and no B setting.
 
 The boundary at which an event of phase ``i`` is applied starts a hold on that
 phase, because the phase may already have latched its next cycle with the old

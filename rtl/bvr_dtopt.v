@@ -72,6 +72,7 @@ module bvr_dtopt #(
   // Shared constants, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "bvr_defs.vh"
+  `include "bvr_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TABLE_W = 2 * BVR_DT_W;
@@ -110,36 +111,109 @@ module bvr_dtopt #(
   // A phase is held from the boundary that applies its event until it starts a
   // cycle latched after that boundary. The cycle it had already latched still
   // runs with the old dead times and may flag again.
-  reg  [BVR_PHASES-1:0] shoot_pend_q;
   reg  [BVR_PHASES-1:0] shoot_hold_q;
   reg  [BVR_PHASES-1:0] hold_latched_q;
+  wire [BVR_PHASES-1:0] shoot_pend;
   wire [BVR_PHASES-1:0] shoot_event = bvr_prot_shoot_i & ~shoot_hold_q;
-  wire [BVR_PHASES-1:0] shoot_now = shoot_pend_q | shoot_event;
+  wire [BVR_PHASES-1:0] shoot_now = shoot_pend | shoot_event;
   wire [BVR_PHASES-1:0] hold_set = bvr_dpwm_period_i ? shoot_now : {BVR_PHASES{1'b0}};
   wire [BVR_PHASES-1:0] hold_end = shoot_hold_q & hold_latched_q & bvr_dpwm_start_i;
   wire [BVR_PHASES-1:0] hold_latch = shoot_hold_q & bvr_dpwm_latch_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shoot_pend_q   <= {BVR_PHASES{1'b0}};
       shoot_hold_q   <= {BVR_PHASES{1'b0}};
       hold_latched_q <= {BVR_PHASES{1'b0}};
     end else begin
-      shoot_pend_q   <= bvr_dpwm_period_i ? {BVR_PHASES{1'b0}} : shoot_now;
       shoot_hold_q   <= (shoot_hold_q & ~hold_end) | hold_set;
       hold_latched_q <= (hold_latched_q | hold_latch) & ~hold_end & ~hold_set;
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Cycle records for charging shoot-through events
+  // ---------------------------------------------------------------------------
+  // The running record takes over from the latched one 4 cycles after the
+  // start, which matches the synchronizer and qualification delay of a flag.
+  // A flag from the HL edge of one cycle can reach here after the next cycle
+  // has latched or even started, and must still be charged to its own cycle.
+  localparam integer START_DELAY = 3;
+
+  reg [START_DELAY*BVR_PHASES-1:0] start_delay_q;
+  reg [BVR_EDGES-1:0] latch_short_q;
+  reg [BVR_EDGES*BVR_DT_W-1:0] latch_dt_q;
+  reg [BVR_EDGES-1:0] run_short_q;
+  reg [BVR_EDGES*BVR_DT_W-1:0] run_dt_q;
+  reg [BVR_EDGES-1:0] pend_edge_q;
+  reg [BVR_EDGES*BVR_DT_W-1:0] pend_dt_q;
+
+  wire [BVR_EDGES-1:0] opt_short;
+  wire [BVR_EDGES*BVR_DT_W-1:0] live_all;
+  wire [BVR_PHASES-1:0] run_started = start_delay_q[(START_DELAY-1)*BVR_PHASES+:BVR_PHASES];
+  wire [BVR_EDGES-1:0] event_edge;
+  wire [BVR_EDGES-1:0] backoff_edge;
+  wire [BVR_EDGES*BVR_DT_W-1:0] backoff_dt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_delay_q <= {START_DELAY * BVR_PHASES{1'b0}};
+    end else begin
+      start_delay_q <= {start_delay_q[(START_DELAY-1)*BVR_PHASES-1:0], bvr_dpwm_start_i};
+    end
+  end
+
+  genvar e;
+  generate
+    for (e = 0; e < BVR_EDGES; e = e + 1) begin : g_record
+      localparam integer PHASE = e / 2;
+      localparam integer OTHER = e ^ 1;
+
+      wire [BVR_DT_W-1:0] run_dt = run_dt_q[e*BVR_DT_W+:BVR_DT_W];
+      wire [BVR_DT_W-1:0] pend_dt = pend_dt_q[e*BVR_DT_W+:BVR_DT_W];
+
+      // Shortened edges of a B cycle, both edges otherwise
+      assign event_edge[e] = shoot_event[PHASE] & (run_short_q[e] | ~run_short_q[OTHER]);
+
+      // Events meeting at one boundary keep the larger raise
+      wire take_run = event_edge[e] & (~pend_edge_q[e] | (run_dt > pend_dt));
+      assign backoff_edge[e] = pend_edge_q[e] | event_edge[e];
+      assign backoff_dt[e*BVR_DT_W+:BVR_DT_W] = take_run ? run_dt : pend_dt;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          latch_short_q[e]                 <= 1'b0;
+          latch_dt_q[e*BVR_DT_W+:BVR_DT_W] <= BVR_RST_DT;
+          run_short_q[e]                   <= 1'b0;
+          run_dt_q[e*BVR_DT_W+:BVR_DT_W]   <= BVR_RST_DT;
+          pend_edge_q[e]                   <= 1'b0;
+          pend_dt_q[e*BVR_DT_W+:BVR_DT_W]  <= {BVR_DT_W{1'b0}};
+        end else begin
+          if (bvr_dpwm_latch_i[PHASE]) begin
+            latch_short_q[e]                 <= opt_short[e];
+            latch_dt_q[e*BVR_DT_W+:BVR_DT_W] <= live_all[e*BVR_DT_W+:BVR_DT_W];
+          end
+          if (run_started[PHASE]) begin
+            run_short_q[e]                 <= latch_short_q[e];
+            run_dt_q[e*BVR_DT_W+:BVR_DT_W] <= latch_dt_q[e*BVR_DT_W+:BVR_DT_W];
+          end
+          pend_edge_q[e]                  <= bvr_dpwm_period_i ? 1'b0 : backoff_edge[e];
+          pend_dt_q[e*BVR_DT_W+:BVR_DT_W] <= backoff_dt[e*BVR_DT_W+:BVR_DT_W];
+        end
+      end
+
+      if (e % 2 == 0) begin : g_phase_pend
+        assign shoot_pend[PHASE] = pend_edge_q[e] | pend_edge_q[OTHER];
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
   // Optimizer
   // ---------------------------------------------------------------------------
-  wire [BVR_EDGES*BVR_DT_W-1:0] live_all;
   wire [BVR_EDGES*BVR_DT_W-1:0] floor_all;
   wire [BVR_EDGES*BVR_DT_W-1:0] opt_val;
   wire [         BVR_EDGES-1:0] opt_wr;
   wire [         BVR_EDGES-1:0] learn_wr;
-  wire [         BVR_EDGES-1:0] opt_short;
   // Group members and freeze are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [         BVR_EDGES-1:0] opt_member;
@@ -219,10 +293,8 @@ module bvr_dtopt #(
         endcase
       end
 
-      // Back off the edges the group moved shorter, or both when it moved none
-      wire short_any = opt_short[LH] | opt_short[HL];
-      wire backoff_lh = shoot_now[p] & (~short_any | opt_short[LH]);
-      wire backoff_hl = shoot_now[p] & (~short_any | opt_short[HL]);
+      wire backoff_lh = backoff_edge[LH];
+      wire backoff_hl = backoff_edge[HL];
 
       bvr_dtopt_edge #(
           .DT_W(BVR_DT_W)
@@ -240,6 +312,7 @@ module bvr_dtopt #(
           .sw_floor_wr_i(bvr_regs_floor_wr_i[p]),
           .sw_floor_i   (bvr_regs_floor_lh_i[p*BVR_DT_W+:BVR_DT_W]),
           .shoot_i      (backoff_lh),
+          .shoot_dt_i   (backoff_dt[LH*BVR_DT_W+:BVR_DT_W]),
           .backoff_i    (bvr_regs_backoff_i),
           .learn_wr_i   (learn_wr[LH]),
           .band_i       (band[RAIL*2+:2]),
@@ -266,6 +339,7 @@ module bvr_dtopt #(
           .sw_floor_wr_i(bvr_regs_floor_wr_i[p]),
           .sw_floor_i   (bvr_regs_floor_hl_i[p*BVR_DT_W+:BVR_DT_W]),
           .shoot_i      (backoff_hl),
+          .shoot_dt_i   (backoff_dt[HL*BVR_DT_W+:BVR_DT_W]),
           .backoff_i    (bvr_regs_backoff_i),
           .learn_wr_i   (learn_wr[HL]),
           .band_i       (band[RAIL*2+:2]),

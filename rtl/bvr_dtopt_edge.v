@@ -20,6 +20,7 @@ module bvr_dtopt_edge #(
     input wire            sw_floor_wr_i,
     input wire [DT_W-1:0] sw_floor_i,
     input wire            shoot_i,
+    input wire [DT_W-1:0] shoot_dt_i,
     input wire [DT_W-1:0] backoff_i,
 
     // Learned optimum of the band in use
@@ -92,8 +93,8 @@ module bvr_dtopt_edge #(
   wire [DT_W-1:0] live_sw = clamp_dt(live_load, floor_sw);
 
   // Shoot-through back-off and floor raise. The raise starts from the value
-  // held before this boundary, which is the value the stage saw at the flag.
-  wire [DT_W-1:0] floor_raise = add_sat(live_q, backoff_i);
+  // the flagging cycle ran with, which may differ from the live value by now.
+  wire [DT_W-1:0] floor_raise = add_sat(shoot_dt_i, backoff_i);
   wire [DT_W-1:0] floor_shoot = (floor_raise > floor_sw) ? floor_raise : floor_sw;
   wire [DT_W-1:0] floor_next = shoot_i ? floor_shoot : floor_sw;
   wire [DT_W-1:0] live_next = shoot_i ? clamp_dt(add_sat(live_sw, backoff_i), floor_next) : live_sw;

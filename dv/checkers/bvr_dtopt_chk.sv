@@ -28,8 +28,9 @@ module bvr_dtopt_chk #(
     input logic        opt_use_b,
     input logic        opt_frozen,
 
-    // Shoot-through hold
-    input logic [ 5:0] shoot_hold_q
+    // Shoot-through hold and the edges an event backs off
+    input logic [ 5:0] shoot_hold_q,
+    input logic [11:0] backoff_edge
 );
 
   localparam logic [7:0] DT_MAX = 8'd205;
@@ -72,6 +73,7 @@ module bvr_dtopt_chk #(
   logic        in_flight_q;
   logic        flagged_q;
   logic [ 5:0] held_boundary_q;
+  logic [11:0] floor_kept_q;
 
   always_ff @(posedge clk) begin
     floor_lh_q <= bvr_opt_floor_lh_o;
@@ -85,8 +87,12 @@ module bvr_dtopt_chk #(
       in_flight_q     <= 1'b0;
       flagged_q       <= 1'b0;
       held_boundary_q <= '0;
+      floor_kept_q    <= '0;
     end else begin
       held_boundary_q <= {6{bvr_dpwm_period_i}} & shoot_hold_q & ~bvr_regs_floor_wr_i;
+      for (int e = 0; e < 12; e++) begin
+        floor_kept_q[e] <= bvr_dpwm_period_i && !backoff_edge[e] && !bvr_regs_floor_wr_i[e/2];
+      end
       if (bvr_opt_group_start_o) begin
         group_edges_q <= opt_member;
         in_flight_q   <= 1'b1;
@@ -155,6 +161,15 @@ module bvr_dtopt_chk #(
     a_held_phase_no_raise :
     assert property (@(posedge clk) disable iff (!rst_n)
         held_boundary_q[p] |-> floor_lh == floor_lh_q[p*8+:8] && floor_hl == floor_hl_q[p*8+:8]);
+
+    // Only the edges an event backs off get a floor raise
+    a_floor_kept_lh :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        floor_kept_q[2*p] |-> floor_lh == floor_lh_q[p*8+:8]);
+
+    a_floor_kept_hl :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        floor_kept_q[2*p+1] |-> floor_hl == floor_hl_q[p*8+:8]);
 
     // Hardware only raises a floor
     a_floor_lowered_by_sw_only :

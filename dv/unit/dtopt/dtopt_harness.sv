@@ -497,6 +497,15 @@ module dtopt_harness
     wait_periods(2);
   endtask
 
+  // Event from the next cycle the phase starts. It is placed 4 cycles after the
+  // start, the first cycle in which the store charges an event to that cycle.
+  task automatic shoot_next_cycle(int p);
+    do @(posedge clk); while (!dpwm_start[p]);
+    repeat (3) @(posedge clk);
+    req_shoot[p] = 1;
+    wait_periods(2);
+  endtask
+
   // One-cycle event in the given cycle of the period, counted from the boundary
   task automatic shoot_in_cycle(int p, int cycle);
     do @(posedge clk); while (cycle_in_period != (cycle + PERIOD - 1) % PERIOD);
@@ -571,6 +580,7 @@ module dtopt_harness
       "dtopt_shoot_idle":    test_shoot_idle();
       "dtopt_shoot_ceiling": test_shoot_ceiling();
       "dtopt_shoot_hold":    test_shoot_hold();
+      "dtopt_shoot_late":    test_shoot_late();
       "dtopt_flat":          test_flat();
       "dtopt_learn":         test_learn();
       "dtopt_rails":         test_rails();

@@ -11,6 +11,7 @@ package dtopt_pkg;
   localparam int REGULATE = 2;
   localparam int VERDICT_B = 1;
   localparam int VERDICT_A = 2;
+  localparam int START_DELAY = 3;
 
   // ---------------------------------------------------------------------------
   // Inputs of one clock cycle
@@ -75,9 +76,17 @@ package dtopt_pkg;
     bit learned_ok[EDGES][4];
     int band[2];
     int pending[2];
-    bit [5:0] shoot_pend;
     bit [5:0] hold;
     bit [5:0] latched_after;
+
+    // Cycle records and events waiting for the boundary
+    bit lat_short[EDGES];
+    int lat_dt[EDGES];
+    bit run_short[EDGES];
+    int run_dt[EDGES];
+    bit [5:0] start_hist[START_DELAY];
+    bit pend_edge[EDGES];
+    int pend_dt[EDGES];
 
     // Optimizer
     group_t groups[EDGES+4];
@@ -120,7 +129,14 @@ package dtopt_pkg;
         live[e]    = DT_MAX;
         floor_v[e] = 0;
         for (int k = 0; k < 4; k++) learned_ok[e][k] = 0;
+        lat_short[e] = 0;
+        lat_dt[e]    = DT_MAX;
+        run_short[e] = 0;
+        run_dt[e]    = DT_MAX;
+        pend_edge[e] = 0;
+        pend_dt[e]   = 0;
       end
+      for (int k = 0; k < START_DELAY; k++) start_hist[k] = 0;
       for (int g = 0; g < EDGES + 4; g++) groups[g] = '{fresh: 1, default: 0};
       for (int r = 0; r < 2; r++) begin
         band[r]       = 0;
@@ -130,7 +146,6 @@ package dtopt_pkg;
         trim_ptr[r]   = 0;
         settle_cnt[r] = 0;
       end
-      shoot_pend    = 0;
       hold          = 0;
       latched_after = 0;
       turn          = 0;
@@ -227,18 +242,54 @@ package dtopt_pkg;
       bit frozen = freeze || in.flag;
       bit [5:0] events = in.shoot & ~hold;
       bit [5:0] ends = hold & latched_after & in.start;
+      bit [5:0] run_started = start_hist[START_DELAY-1];
+      bit next_lat_short[EDGES];
+      int next_lat_dt[EDGES];
+      bit next_run_short[EDGES];
+      int next_run_dt[EDGES];
+
+      // A latch records the store as the cycle sees it, before this boundary.
+      // The running record follows a start 4 cycles later.
+      for (int e = 0; e < EDGES; e++) begin
+        next_lat_short[e] = in.latch[e/2] ? (in_b[e] && b[e] < a[e]) : lat_short[e];
+        next_lat_dt[e]    = in.latch[e/2] ? live[e] : lat_dt[e];
+        next_run_short[e] = run_started[e/2] ? lat_short[e] : run_short[e];
+        next_run_dt[e]    = run_started[e/2] ? lat_dt[e] : run_dt[e];
+      end
+      charge(events);
 
       // Hold after a back-off, ended by a cycle latched after it
       latched_after |= hold & in.latch;
       hold &= ~ends;
       latched_after &= ~ends;
 
-      if (in.period) boundary(in, frozen, events);
-      else shoot_pend |= events;
+      if (in.period) boundary(in, frozen);
+
+      lat_short = next_lat_short;
+      lat_dt    = next_lat_dt;
+      run_short = next_run_short;
+      run_dt    = next_run_dt;
+      for (int k = START_DELAY - 1; k > 0; k--) start_hist[k] = start_hist[k-1];
+      start_hist[0] = in.start;
       if (in.verdict_vld && in_flight) decide(in);
       if (in.irail_vld) for (int r = 0; r < rails; r++) band_sample(in, r);
       if (in.flag || (in.win_done && in.win_flag)) freeze = 1;
       else if (in.win_done) freeze = 0;
+    endfunction
+
+    // Events back off the edges their cycle ran shorter than A, or both
+    // edges of a cycle with no B. Events meeting at one boundary keep the
+    // larger raise.
+    function void charge(bit [5:0] events);
+      for (int p = 0; p < PHASES; p++) begin
+        bit any_short = run_short[2*p] || run_short[2*p+1];
+        if (!events[p]) continue;
+        for (int e = 2 * p; e < 2 * p + 2; e++) begin
+          if (any_short && !run_short[e]) continue;
+          if (!pend_edge[e] || run_dt[e] > pend_dt[e]) pend_dt[e] = run_dt[e];
+          pend_edge[e] = 1;
+        end
+      end
     endfunction
 
     // Band moves to the count of switching points passed
@@ -256,8 +307,8 @@ package dtopt_pkg;
     // -------------------------------------------------------------------------
     // Period boundary
     // -------------------------------------------------------------------------
-    function void boundary(inputs_t in, bit frozen, bit [5:0] events);
-      bit [5:0] shoot_now = shoot_pend | events;
+    function void boundary(inputs_t in, bit frozen);
+      bit [5:0] shoot_now = 0;
       bit regulate[2];
       bit ready[2];
       bit band_load[2];
@@ -265,7 +316,6 @@ package dtopt_pkg;
       bit [11:0] sw_edges = 0;
       bit [11:0] opt_wr = 0;
       bit [11:0] learn_wr = 0;
-      bit [11:0] short_edges = 0;
       bit use_b = 0;
       bit was_idle = !in_flight;
       int new_live[EDGES];
@@ -276,13 +326,12 @@ package dtopt_pkg;
       exp_fault = 0;
 
       // Events applied here start a hold on their phases
-      shoot_pend = 0;
+      for (int p = 0; p < PHASES; p++) shoot_now[p] = pend_edge[2*p] || pend_edge[2*p+1];
       hold |= shoot_now;
       latched_after &= ~shoot_now;
       for (int e = 0; e < EDGES; e++) begin
         active_now[e]  = in.phase_on[e/2];
         sw_edges[e]    = in.dt_wr[e/2];
-        short_edges[e] = in_b[e] && b[e] < a[e];
       end
       for (int r = 0; r < 2; r++) begin
         regulate[r]  = r < rails && in.rail_state[r] == REGULATE;
@@ -317,7 +366,6 @@ package dtopt_pkg;
 
       // Update chain: optimizer, band load, software value, software floor, shoot-through
       for (int p = 0; p < PHASES; p++) begin
-        bit short_any = short_edges[2*p] || short_edges[2*p+1];
         bit stuck = shoot_now[p];
         for (int t = 0; t < 2; t++) begin
           int e = 2 * p + t;
@@ -337,10 +385,10 @@ package dtopt_pkg;
           end
           if (in.dt_wr[p]) v = (t != 0) ? in.dt_hl[p] : in.dt_lh[p];
           v = clamp(v, fl);
-          back = shoot_now[p] && (!short_any || short_edges[e]);
+          back = pend_edge[e];
           if (back && fl != DT_MAX) stuck = 0;
           if (back) begin
-            int raise = min2(live[e] + in.backoff, DT_MAX);
+            int raise = min2(pend_dt[e] + in.backoff, DT_MAX);
             if (raise > fl) fl = raise;
             v = clamp(min2(v + in.backoff, DT_MAX), fl);
           end
@@ -351,6 +399,7 @@ package dtopt_pkg;
       end
       live    = new_live;
       floor_v = new_floor;
+      for (int e = 0; e < EDGES; e++) pend_edge[e] = 0;
 
       // Rail restarts, settle count and band
       for (int r = 0; r < rails; r++) begin

@@ -138,12 +138,15 @@ endtask
 // ---------------------------------------------------------------------------
 // Shoot-through during a group backs off the shortened edges only
 // ---------------------------------------------------------------------------
+// The flag comes from the first cycle of phase 1 latched with B live. Phase 1
+// latches in the boundary cycle, so the cycle that starts after the B
+// boundary still runs A.
 task automatic test_shoot_group();
   script = '{1, 1};
   enable_optimizer();
   wait_starts(1);
   wait_apply_b();
-  shoot_at(1);
+  shoot_next_cycle(1);
   if (aborts_seen != 1) fail("shoot-through did not abort");
   if (floor_of(3) != DT_MAX - 16 + 8) fail($sformatf("HL floor of phase 1 at %0d", floor_of(3)));
   if (floor_of(2) != 0) fail("LH floor of phase 1 raised");
@@ -157,7 +160,7 @@ endtask
 task automatic test_shoot_idle();
   write_dt(2, 120, 90);
   wait_periods(1);
-  shoot_at(2);
+  shoot_next_cycle(2);
   if (live_of(4) != 128 || live_of(5) != 98) fail("idle back-off");
   if (floor_of(4) != 128 || floor_of(5) != 98) fail("idle floor raise");
   script = '{2, 2};
@@ -195,6 +198,12 @@ task automatic expect_phase(int p, int lh, int hl, string what);
       floor_of(2 * p + 1) != hl)
     fail($sformatf("phase %0d %s: live %0d/%0d floor %0d/%0d, expected %0d/%0d", p, what,
                    live_of(2 * p), live_of(2 * p + 1), floor_of(2 * p), floor_of(2 * p + 1), lh, hl));
+endtask
+
+task automatic expect_edge(int e, int live, int floor_value, string what);
+  if (live_of(e) != live || floor_of(e) != floor_value)
+    fail($sformatf("%s: live %0d floor %0d, expected %0d and %0d", what, live_of(e), floor_of(e), live,
+                   floor_value));
 endtask
 
 task automatic test_shoot_hold();
@@ -255,6 +264,42 @@ task automatic test_shoot_hold();
   // The abort restores A before the back-off, and the floor rises from B
   if (live_of(1) != 106 + 8 || floor_of(1) != 106 - 16 + 8)
     fail($sformatf("HL edge of phase 0 at %0d floor %0d after one back-off", live_of(1), floor_of(1)));
+  wait_starts(1);
+  wait_verdicts(1);
+endtask
+
+// ---------------------------------------------------------------------------
+// Flags charged to the cycle that produced them
+// ---------------------------------------------------------------------------
+// The first group moves every HL edge of rail 0 from 100 to 84. Phase 2 flags
+// from a B cycle and discards the group. Phase 1 flags in the same period from
+// a cycle latched before B was applied. Phase 0 latched its first B cycle
+// before the discard and flags one period late, with no group running.
+task automatic test_shoot_late();
+  int aborts;
+  for (int p = 0; p < PHASES; p++) write_dt(p, 120, 100);
+  wait_periods(2);
+  script = '{1, 1};
+  enable_optimizer();
+  wait_starts(1);
+  if (start_codes[0] != 1) fail($sformatf("first group %0d, expected the rail 0 HL group", start_codes[0]));
+  do @(posedge clk); while (!(pe_apply_b && period));
+  aborts = aborts_seen;
+
+  shoot_in_cycle(1, 12);
+  shoot_in_cycle(2, 14);
+  shoot_in_cycle(0, 6);
+  wait_periods(1);
+
+  if (aborts_seen != aborts + 1) fail($sformatf("%0d aborts, expected one", aborts_seen - aborts));
+  if (faults_seen != 0) fail("rail fault from a late flag");
+  expect_edge(0, 120, 0, "LH of phase 0 after its late flag");
+  expect_edge(1, 108, 92, "HL of phase 0 after its late flag");
+  expect_edge(2, 128, 128, "LH of phase 1 after a flag from an A cycle");
+  expect_edge(3, 108, 108, "HL of phase 1 after a flag from an A cycle");
+  expect_edge(4, 120, 0, "LH of phase 2 after a flag from a B cycle");
+  expect_edge(5, 108, 92, "HL of phase 2 after a flag from a B cycle");
+  expect_edge(7, 100, 0, "HL of phase 3 restored to A");
   wait_starts(1);
   wait_verdicts(1);
 endtask

@@ -31,6 +31,7 @@ module seqopt_harness #(
   localparam int FLT_ERR_FROZEN = 5;
   localparam int FLT_SHOOT = 6;
   localparam int LATCH_LEAD = 5;
+  localparam int START_DELAY = 3;
 
   // Cycle starts within the period. Phase 0 latches before the boundary and
   // phase 1 latches in the boundary cycle.
@@ -270,7 +271,11 @@ module seqopt_harness #(
   int m_floor[PHASES][2];
   int m_band[RAILS];
   int m_pend[RAILS];
-  bit m_shoot_pend[PHASES];
+  bit m_pend_edge[PHASES][2];
+  int m_pend_dt[PHASES][2];
+  int m_latch_dt[PHASES][2];
+  int m_run_dt[PHASES][2];
+  bit [PHASES-1:0] m_start_hist[START_DELAY];
   bit m_hold[PHASES];
   bit m_latched[PHASES];
   bit m_shoot_fault[RAILS];
@@ -295,16 +300,20 @@ module seqopt_harness #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (m_live[p, e]) begin
-        m_live[p][e]  = DT_MAX;
-        m_floor[p][e] = 0;
+        m_live[p][e]      = DT_MAX;
+        m_floor[p][e]     = 0;
+        m_pend_edge[p][e] = 0;
+        m_pend_dt[p][e]   = 0;
+        m_latch_dt[p][e]  = DT_MAX;
+        m_run_dt[p][e]    = DT_MAX;
       end
+      foreach (m_start_hist[k]) m_start_hist[k] = '0;
       foreach (m_band[r]) begin
         m_band[r] = 0;
         m_pend[r] = 0;
         m_shoot_fault[r] = 0;
       end
-      foreach (m_shoot_pend[p]) begin
-        m_shoot_pend[p] = 0;
+      foreach (m_hold[p]) begin
         m_hold[p]       = 0;
         m_latched[p]    = 0;
       end
@@ -312,12 +321,27 @@ module seqopt_harness #(
       int new_pend[RAILS];
       bit band_change[RAILS];
       bit shoot_now[PHASES];
+      int next_latch_dt[PHASES][2];
+      int next_run_dt[PHASES][2];
 
       foreach (m_shoot_fault[r]) m_shoot_fault[r] = 0;
+
+      // Cycle records. With the optimizer off no B is live, so an event backs
+      // off both edges and raises their floors from the values its cycle ran
+      // with, the cycle that started at least 4 cycles before the event.
+      foreach (m_live[p, e]) begin
+        next_latch_dt[p][e] = dpwm_latch[p] ? m_live[p][e] : m_latch_dt[p][e];
+        next_run_dt[p][e]   = m_start_hist[START_DELAY-1][p] ? m_latch_dt[p][e] : m_run_dt[p][e];
+        if (shoot[p] && !m_hold[p]) begin
+          if (!m_pend_edge[p][e] || m_run_dt[p][e] > m_pend_dt[p][e]) m_pend_dt[p][e] = m_run_dt[p][e];
+          m_pend_edge[p][e] = 1;
+        end
+      end
+
       // A held phase ignores its events until it starts a cycle latched after
       // the boundary that applied the last one
       foreach (shoot_now[p]) begin
-        shoot_now[p] = m_shoot_pend[p] | (shoot[p] & !m_hold[p]);
+        shoot_now[p] = m_pend_edge[p][0] | m_pend_edge[p][1];
         if (m_hold[p] && m_latched[p] && dpwm_start[p]) begin
           m_hold[p]    = 0;
           m_latched[p] = 0;
@@ -363,7 +387,7 @@ module seqopt_harness #(
             if (f != DT_MAX) full = 0;
             if (shoot_now[p]) begin
               int raise;
-              raise = min_max(l0 + int'(backoff));
+              raise = min_max(m_pend_dt[p][e] + int'(backoff));
               if (raise > f) f = raise;
               l = clamp_dt(min_max(l + int'(backoff)), f);
             end
@@ -375,11 +399,14 @@ module seqopt_harness #(
             m_hold[p]    = 1;
             m_latched[p] = 0;
           end
-          m_shoot_pend[p] = 0;
+          m_pend_edge[p] = '{0, 0};
         end
-      end else begin
-        foreach (shoot_now[p]) m_shoot_pend[p] = shoot_now[p];
       end
+
+      m_latch_dt = next_latch_dt;
+      m_run_dt   = next_run_dt;
+      for (int k = START_DELAY - 1; k > 0; k--) m_start_hist[k] = m_start_hist[k-1];
+      m_start_hist[0] = dpwm_start;
 
       foreach (m_pend[r]) m_pend[r] = new_pend[r];
     end

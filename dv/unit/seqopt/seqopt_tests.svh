@@ -406,8 +406,9 @@ task automatic test_dtopt_ceiling();
     expect_eq("written LH", int'(opt_dt_lh[p*8+:8]), 100);
     expect_eq("written HL at hard floor", int'(opt_dt_hl[p*8+:8]), HARD_FLOOR);
 
-    // Back-off from a written value
+    // Back-off from a written value, flagged by the first cycle that ran it
     wait_fresh_start(p);
+    step(3);
     shoot_at(p);
     expect_eq("backed-off LH", int'(opt_dt_lh[p*8+:8]), 100 + int'(backoff));
     expect_eq("raised LH floor", int'(opt_floor_lh[p*8+:8]), 100 + int'(backoff));
