@@ -781,10 +781,10 @@ Coefficient write and commit      A coefficient written while a commit is pendin
 Store loads at one boundary       ``DT_CMD`` and ``FLOOR`` writes meeting an optimizer move or
                                   a band load follow the order of section 9.
 ``FLOOR`` write and raise         The floor of each backed-off edge becomes the larger of the
-                                  written value (saturated at 205) and the live value before
-                                  the boundary plus ``BACKOFF``. The live value is clamped to
-                                  the written floor, backed off by ``BACKOFF`` and clamped to
-                                  the new floor.
+                                  written value (saturated at 205) and the value its flagged
+                                  cycle ran with plus ``BACKOFF`` (section 9). The live value
+                                  is clamped to the written floor, backed off by ``BACKOFF``
+                                  and clamped to the new floor.
 ``PE_VAR_INIT`` and ``V``         When the reload and a clean group's update of ``V`` fall in
                                   one cycle, the reload wins and ``V`` reads ``VAR_INIT``.
 ================================  ============================================================
