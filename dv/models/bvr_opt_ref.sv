@@ -174,6 +174,8 @@ module bvr_opt_ref #(
   int     reject_cnt [Ring];
   bit     flagged    [Ring];
   int     seen_dt    [Edges][Ring];
+  bit [11:0] b_short [Ring];
+  int     ran_dt     [Edges][Ring];
 
   function automatic int slot(input longint n);
     return int'(n % Ring);
@@ -264,6 +266,18 @@ module bvr_opt_ref #(
   longint   hs_off_at   [Phases];
   longint   latch_period[Phases];
   longint   cycle_period[Phases];
+  longint   latch_at    [Phases];
+  longint   latch_set   [Phases];
+
+  typedef struct {
+    longint at;
+    longint latch_at;
+    longint setting;
+    longint period;
+  } start_t;
+
+  localparam int StartDepth = 32;
+  start_t   starts      [Phases][$];
 
   function automatic void gate_cycle();
     longint tick_hs;
@@ -274,6 +288,8 @@ module bvr_opt_ref #(
       if (ls_q[p] && !bvr_gate_ls_o[p]) begin
         ls_off_at[p]    = tick_ls;
         cycle_period[p] = latch_period[p];
+        starts[p].push_back('{cycle_q, latch_at[p], latch_set[p], latch_period[p]});
+        if (starts[p].size() > StartDepth) void'(starts[p].pop_front());
       end
       if (hs_q[p] && !bvr_gate_hs_o[p]) hs_off_at[p] = tick_hs;
       if (!hs_q[p] && bvr_gate_hs_o[p] && cycle_period[p] >= 0)
@@ -639,22 +655,39 @@ module bvr_opt_ref #(
   logic [5:0] shoot_q;
   logic [5:0] shoot_high;
   longint     shoot_at    [Phases][$];
-  longint     shoot_latch [Phases][$];
+  longint     shoot_first [Phases][$];
+  longint     first_high  [Phases];
   longint     backoff_from[Phases];
+  longint     hold_from   [Phases];
+
+  // Producing cycle of a flag first high in clock f, -1 before any start
+  function automatic int producer(input int p, input longint f);
+    for (int k = starts[p].size() - 1; k >= 0; k--) if (starts[p][k].at <= f) return k;
+    return -1;
+  endfunction
+
+  // A hold lasts until a start whose latch followed the boundary cycle, and
+  // an event in the clock of that start is still held.
+  function automatic bit held(input int p, input longint t);
+    if (hold_from[p] < 0) return 1'b0;
+    foreach (starts[p][k])
+      if (starts[p][k].latch_at > hold_from[p] && starts[p][k].at < t) return 1'b0;
+    return 1'b1;
+  endfunction
 
   // Back-off of every qualified event of one closed period n
   function automatic void close_shoot(input longint n);
     longint    start;
     longint    stop;
-    bit        event_seen;
     bit        b_live;
     bit [11:0] backed;
-    int        at_flag;
+    bit [11:0] charged;
+    int        raise  [Edges];
     int        backoff;
-    int        raise;
+    int        ran;
     int        value;
-    int        old_a  [Edges];
-    int        old_b  [Edges];
+    int        k;
+    start_t    cycle;
     bit [11:0] members;
     bit [11:0] touched;
     bit        any;
@@ -663,41 +696,63 @@ module bvr_opt_ref #(
     stop    = boundary_at[slot(n + 1)];
     backoff = int'(dt_cfg_live[7:0]);
     b_live  = (b_from >= 0) && (n >= b_from) && (n < b_from + 2 * (window_periods() + settle_periods()));
-    old_a   = set_a;
-    old_b   = set_b;
     members = cur_members;
     any     = 1'b0;
 
+    // Settings of the period, for cycles latched in it
+    b_short[slot(n)] = '0;
+    for (int e = 0; e < Edges; e++) begin
+      ran_dt[e][slot(n)] = set_a[e];
+      if (b_live && members[e]) ran_dt[e][slot(n)] = set_b[e];
+      if (b_live && members[e] && set_b[e] < set_a[e]) b_short[slot(n)][e] = 1'b1;
+    end
+
     for (int p = 0; p < Phases; p++) begin
-      event_seen = 1'b0;
+      backed = '0;
+      for (int e = 0; e < Edges; e++) raise[e] = 0;
+
+      // Charge each event to its cycle
       while (shoot_at[p].size() > 0 && shoot_at[p][0] < stop) begin
         if (shoot_at[p][0] >= start) begin
           flag_period(n);
-          if (backoff_from[p] < 0 || shoot_latch[p][0] >= backoff_from[p]) event_seen = 1'b1;
+          if (!held(p, shoot_at[p][0])) begin
+            k = producer(p, shoot_first[p][0]);
+            charged = '0;
+            if (k >= 0) begin
+              cycle   = starts[p][k];
+              charged = (cycle.setting >= 0) ? b_short[slot(cycle.setting)] & (12'b11 << (2 * p)) : '0;
+            end
+            if (charged == '0) charged[2*p+:2] = 2'b11;
+            for (int e = 2 * p; e < 2 * p + 2; e++) begin
+              if (!charged[e]) continue;
+              ran = DtMax;
+              if (k >= 0 && cycle.period >= 0 && seen_dt[e][slot(cycle.period)] >= 0)
+                ran = seen_dt[e][slot(cycle.period)];
+              else if (k >= 0 && cycle.setting >= 0) ran = ran_dt[e][slot(cycle.setting)];
+              value = (ran + backoff > DtMax) ? DtMax : ran + backoff;
+              if (value > raise[e]) raise[e] = value;
+            end
+            backed |= charged;
+            if (trace)
+              $display("[%0d] bvr_opt_ref: phase %0d event at %0d charged to cycle %0d latched in %0d, edges %03h",
+                       cycle_q, p, shoot_at[p][0], (k >= 0) ? cycle.at : -1,
+                       (k >= 0) ? cycle.setting : -1, charged);
+          end
         end
         void'(shoot_at[p].pop_front());
-        void'(shoot_latch[p].pop_front());
+        void'(shoot_first[p].pop_front());
       end
-      if (!event_seen) continue;
+      if (backed == '0) continue;
 
-      backed = '0;
-      if (b_live) begin
-        if (members[2*p] && old_b[2*p] < old_a[2*p]) backed[2*p] = 1'b1;
-        if (members[2*p+1] && old_b[2*p+1] < old_a[2*p+1]) backed[2*p+1] = 1'b1;
-      end
-      if (backed == '0) backed[2*p+:2] = 2'b11;
-
-      // The live values already hold A, because B is kept apart until an
-      // accept. The floors rise from the value the flag saw.
+      // Merged events of the phase
       for (int e = 2 * p; e < 2 * p + 2; e++) begin
         if (!backed[e]) continue;
-        at_flag    = (b_live && members[e]) ? old_b[e] : old_a[e];
-        raise      = (at_flag + backoff > DtMax) ? DtMax : at_flag + backoff;
-        if (raise > floor_v[e]) floor_v[e] = raise;
-        value      = (live[e] + backoff > DtMax) ? DtMax : live[e] + backoff;
-        live[e]    = clamp_edge(e, value);
+        if (raise[e] > floor_v[e]) floor_v[e] = raise[e];
+        value   = (live[e] + backoff > DtMax) ? DtMax : live[e] + backoff;
+        live[e] = clamp_edge(e, value);
       end
       backoff_from[p] = n + 1;
+      hold_from[p]    = stop;
       backoff_cnt++;
       aborted    = (b_from >= 0) || aborted;
       b_from     = -1;
@@ -814,7 +869,11 @@ module bvr_opt_ref #(
       product_sum[n] = 0;
       reject_cnt[n]  = 0;
       flagged[n]     = 1'b0;
-      for (int e = 0; e < Edges; e++) seen_dt[e][n] = -1;
+      b_short[n]     = '0;
+      for (int e = 0; e < Edges; e++) begin
+        seen_dt[e][n] = -1;
+        ran_dt[e][n]  = DtMax;
+      end
     end
     for (int c = 0; c < 2; c++) begin
       fe_open[c]     = 1'b0;
@@ -831,8 +890,13 @@ module bvr_opt_ref #(
       latch_period[p] = -1;
       cycle_period[p] = -1;
       backoff_from[p] = -1;
+      hold_from[p]    = -1;
+      first_high[p]   = -1;
+      latch_at[p]     = -1;
+      latch_set[p]    = -1;
+      starts[p].delete();
       shoot_at[p].delete();
-      shoot_latch[p].delete();
+      shoot_first[p].delete();
     end
     for (int e = 0; e < Edges; e++) begin
       live[e]    = DtMax;
@@ -930,7 +994,13 @@ module bvr_opt_ref #(
       nact_q  = bvr_seq_nactive;
 
       // Gates and latches
-      for (int p = 0; p < Phases; p++) if (bvr_dpwm_latch[p]) latch_period[p] = period_idx;
+      // A latch in the boundary cycle still takes the old period's values.
+      for (int p = 0; p < Phases; p++)
+        if (bvr_dpwm_latch[p]) begin
+          latch_period[p] = period_idx;
+          latch_at[p]     = cycle_q;
+          latch_set[p]    = bvr_dpwm_period ? period_idx - 1 : period_idx;
+        end
       if ({bvr_gate_hs_o, bvr_gate_ls_o} != {hs_q, ls_q}) gate_cycle();
 
       // Input V and I
@@ -944,9 +1014,10 @@ module bvr_opt_ref #(
 
       // Shoot-through flags held for two samples count once per rising edge
       for (int p = 0; p < Phases; p++) begin
+        if (bvr_shoot_i[p] && !shoot_q[p]) first_high[p] = cycle_q;
         if (bvr_shoot_i[p] && shoot_q[p] && !shoot_high[p]) begin
           shoot_at[p].push_back(cycle_q + ShootQualify - 1);
-          shoot_latch[p].push_back(cycle_period[p]);
+          shoot_first[p].push_back(first_high[p]);
           shoot_high[p] = 1'b1;
           if (trace)
             $display("[%0d] bvr_opt_ref: shoot-through flag of phase %0d at count %0d of period %0d, cycle latched in %0d, LH %0d, HL %0d",
