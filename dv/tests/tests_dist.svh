@@ -86,6 +86,7 @@ int         dist_vin_run;
 logic [1:0] dist_state_q;
 logic [2:0] dist_nact_q;
 logic [11:0] dist_skip_mask;
+int          dist_shoot_period = -8;
 logic [5:0] dist_shoot_q;
 
 function automatic void dist_clear_slot(int slot);
@@ -158,6 +159,7 @@ always @(posedge clk) begin
     if (u_dut.bvr_seq_nactive[2:0] != dist_nact_q) dist_ev[slot] |= DIST_EV_COUNT;
     if ((bvr_shoot_i & dist_shoot_q) != '0) begin
       dist_ev[slot] |= DIST_EV_SHOOT;
+      dist_shoot_period = dist_period;
       for (int p = 0; p < 6; p++) if (bvr_shoot_i[p] && dist_shoot_q[p]) dist_skip_mask[2*p+:2] = 2'b11;
     end
 
@@ -497,7 +499,8 @@ task automatic dist_on_move(dist_move_t move);
     // it, is the B setting of a new group after this one was dropped. Edges
     // of a phase that flagged shoot-through have backed off and are left out.
     if ((dist_diff(move.old_lh, move.old_hl, dist_a_lh, dist_a_hl) & ~dist_skip_mask) == '0 &&
-        (changed & ~dist_members) == '0 && move.period > dist_tb + 1) begin
+        (changed & ~dist_members) == '0 && move.period > dist_tb + 1 &&
+        move.period > dist_shoot_period + 2) begin
       $display("[%0d] dist: group from period %0d dropped, new B setting in its period %0d",
                cycle_count, dist_tb - dist_g - dist_w, move.period - dist_tb);
       dist_close_group("dropped");
