@@ -205,13 +205,12 @@ that follows.
        and back off both edges from A, so both floors rise to A plus the
        back-off (85 ticks at 60 A) and converged power misses its target.
      - High
-     - Open. A fix that charges every shoot-through event to the cycle that
-       produced it, so that a late flag from a B cycle backs off only the
-       edges B shortened, passed its unit tests but made ``6p dist_ripple``
-       fail. That failure comes from the test's group watch, which takes the
-       late back-off for a new B setting, so the fix waits for the watch and
-       the top-level optimizer model to follow the new rule.
-     - ``6p opt_conv_60a`` (phase 5 ends with both floors at 85 ticks)
+     - A shoot-through event is charged to the cycle that produced it. A flag
+       from a cycle latched while B was live backs off only the edges that B
+       moved shorter, and their floors rise to that cycle's B value plus the
+       back-off, whether or not the group still runs.
+     - ``unit-dtopt dtopt_shoot_late``, ``6p opt_conv_60a`` (phase 5 ends
+       with its floors at 18 to 21 ticks), ``6p dist_ripple``
 
 3. Second Review
 ================

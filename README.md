@@ -57,7 +57,7 @@ The block diagram below shows the units and the main paths between them.
 - Per-phase current sharing, cycle-by-cycle overcurrent, OV, UV and stage-fault response
 - Input power estimator with A-B-B-A windows and a running variance
 - Perturb-and-observe dead-time optimizer with load-band memory
-- Shoot-through back-off with floor raise, and a rail fault when the floor is already at 20 ns
+- Shoot-through back-off charged to the cycle that flagged, floor raise, and a rail fault when the floor is already at 20 ns
 - Soft start from the output voltage of a charged rail, with the compensator preset to the matching duty
 - Detection of a frozen error converter, phase shedding, and an APB4 register block with an interrupt and a C header
 
@@ -182,8 +182,8 @@ coefficient bank). Each names the test that measured it.
 | Same step with perturbation running, 50 to 20 A | within 30 mV | 16.6 mV overshoot | `6p load_step_opt` |
 | Same step with three phases (documented check) | none | 18.6 mV droop, 60.4 mV overshoot | `6p shed_step` |
 | Steady regulation at 0.6, 0.8 and 1.0 V, 0 to 90 A | +-10 mV | within +-1.9 mV | `6p regulate_600`, `_800`, `_1000` |
-| Input power above the grid minimum at 20 A, 140 ms after `OPT_EN` | within 0.2% within 1.5 s | 0.184%, 130 decisions, convergence not reported | `6p opt_conv_20a` |
-| Input power above the grid minimum at 60 A, 140 ms after `OPT_EN` | within 0.2% within 1.5 s | 0.375%, 130 decisions, convergence not reported | `6p opt_conv_60a` |
+| Input power above the grid minimum at 20 A, 140 ms after `OPT_EN` | within 0.2% within 1.5 s | 0.130%, 130 decisions, convergence not reported | `6p opt_conv_20a` |
+| Input power above the grid minimum at 60 A, 140 ms after `OPT_EN` | within 0.2% within 1.5 s | 0.124%, 130 decisions, convergence not reported | `6p opt_conv_60a` |
 | Optimizer reference model against the dead times at the gates, both runs above | no mismatch | 0 mismatches over 1,647,230 edge periods each | `6p opt_conv_20a`, `_60a` (`+OPT_REF`) |
 | Dead time below its floor under outliers, stuck input ADC, load toggle, ripple and ramps | never | never (smallest margin 0 ticks) | `6p dist_outliers`, `_stuck_iin`, `_toggle`, `_ripple`, `_ramp`, `_combined` |
 | Residue of dP over 12 groups on a linear load ramp | unbiased | mean 1,028 against a spread of 2,481 (converter noise alone 1,326) | `6p opt_load_ramp` |
@@ -213,7 +213,7 @@ steps, so they are documented checks.
 | Rail A step, four phases, 10 to 30 A at 0.8 V | none | 18.6 mV droop, 18.0 mV overshoot | `4p2 load_step_a` |
 | Rail B step, two phases, 5 to 15 A at 0.8 V | none | 15.8 mV droop, 15.4 mV overshoot | `4p2 load_step_b` |
 | Steady rail during the other rail's step | +-10 mV | within 1.6 mV | `4p2 load_step_a`, `_b` |
-| Rail left regulating during a fault on the other rail | +-10 mV | 0.7997 to 0.8007 V at 0.8 V | `4p2 fault_one_rail` |
+| Rail left regulating during a fault on the other rail | +-10 mV | within 1.7 mV of 0.8 V and 1.0 V | `4p2 fault_one_rail` |
 | Phase-current requests answered, rail A at 0.6 V on three phases, rail B at 1.0 V | every one, none stale | 600 of 600 per switching phase in 300 periods, no reject | `4p2 regulate_two` |
 | Scaled error with one phase, rail A and rail B | K = 21 and 11 | exact over 2,168 and 1,084 samples | `4p2 scale_one` |
 
@@ -230,6 +230,11 @@ set up.
 | `bvr_vrc_6p` | 68,767 | 8,593 | +915.9 ps | 0 ps |
 | `bvr_vrc_4p2` | 77,937 | 9,929 | +932.3 ps | 0 ps |
 
+These figures were measured before the dead-time store gained its per-phase
+records of the cycle in flight, which charge each shoot-through event to the
+cycle that produced it. Those records hold about 336 flops more, and
+`make synth` has not been run since.
+
 ## 7 Known Issues
 
 The tests named below fail and are listed in `dv/tests/known_failures.txt`,
@@ -244,26 +249,18 @@ so that `make test` reports them without failing. Each line gives the reason.
   126 with the plant's spread of optima, because the rail reports converged
   only when all 12 trim groups have converged at once. A limit that covers the
   noisy runs would take each test past 11 minutes of wall time. The input
-  power held over the 20 ms after the run is 0.184% above the grid minimum
-  at 20 A and 0.375% at 60 A, so the 60 A run also misses the 0.2% target,
-  mostly through DR-24 below. Edges that reach shoot-through in the plant
+  power held over the 20 ms after the run is 0.130% above the grid minimum
+  at 20 A and 0.124% at 60 A, inside the 0.2% target, but the target asks
+  for settled power and the optimizer has not reported convergence. Edges that reach shoot-through in the plant
   end with their floors at 18 to 21 ticks against a best of 12 to 15. The
   1.5 s runs under `make long` have not been run to completion.
-- A shoot-through flag from phase 0 or phase 5 can arrive one period after
-  the flags of phases 1 to 4, because phase 0 latches its cycle 5 cycles
-  before the boundary and at high duty the HL edge of phase 5 falls just after
-  it. By then the other flags have discarded the group, so as specified both
-  edges of the late phase back off from A and both floors rise to A plus
-  `BACKOFF` (85 ticks on phase 5 at 60 A, seed 62). This is design-review
-  finding DR-24 and is open. A fix that charges each flag to the cycle that
-  produced it passed its unit tests but made `6p dist_ripple` fail, so it was
-  held back. The failure was later traced to the test's group watch, which
-  takes a late back-off for a new B setting, and the fix needs that watch and
-  the top-level optimizer model brought to the new rule before it lands.
 - The Interface Specification leaves some optimizer choices to the design,
   and the top-level optimizer model takes them from what it sees at the
   gates: the trim order, whether a shoot-through abort retries the same group,
-  and whether the reject count of a window includes its settle periods.
+  and whether the reject count of a window includes its settle periods. The
+  model counts a qualified shoot-through event 3 cycles after the port where
+  the specification gives 4, treats an event one cycle after the start that
+  ends a hold as held, and does not model the rail fault at 205.
 - `6p restart_1000` fails. Restarting into a charged output at 1.0 V and
   0.1 A, the lowest phase current is -5.48 A against a -5 A limit. The dip
   comes about 20 periods into regulation, where one-code errors make the reset
@@ -315,6 +312,6 @@ so that `make test` reports them without failing. Each line gives the reason.
   hold check and the gate-level test from X are not set up.
 - Coverage and formal targets are not set up.
 - CI takes longer than the ten minutes it aims at. The last `.ci/run` on this
-  machine took 21 minutes (`make test` 1,022 s, `make mutants` 232 s) while a
-  synthesis run shared the cores. Its critical path is the six-phase build
-  followed by the two convergence tests of about 10 minutes each.
+  machine took 18 minutes (`make test` 845 s, `make mutants` 207 s). Its
+  critical path is the six-phase build followed by the two convergence tests
+  of about 9 minutes each.
