@@ -135,7 +135,7 @@ Input V and I          ``cnt = w`` and ``cnt = w + 160`` with
 =====================  ====================================================
 
 The verification environment assumes converters that answer within 16 cycles.
-The stale timeout (``STALE`` field of the channel's configuration register) must
+The stale timeout (``STALE`` field of the channel's ``FE_CHAN`` register) must
 be longer than the converter's latency.
 
 The input V and I sensors are assumed to sit upstream of the input capacitors
@@ -243,7 +243,9 @@ every cycle even when the output is shorted at high duty.
 ----------
 
 Each channel applies, in order, a stuck check, a range check and an optional
-median-of-three to the raw code. A sample is rejected when it is out of range
+median-of-three to the raw code. Every channel has its own range, median
+enable, stuck run length and stale timeout (``FE_RANGE`` and ``FE_CHAN``,
+numbered as in section 5.4). A sample is rejected when it is out of range
 (below ``MIN`` or above ``MAX``, signed for error and phase current, unsigned
 for input V and I) or stuck. A sample is stuck when it completes or continues a
 run of ``STUCK`` identical answered codes, with ``STUCK`` = 0 disabling the
@@ -692,9 +694,16 @@ a decision and is not a reversal.
 
 Every accepted value is also written to the rail's current band as a learned
 optimum and marked valid. A group is converged after ``CONV_R`` decisions in a
-row with no accept, counting from (and including) its first reversal. A rail
-reports converged when it is in trim and every switching edge's group has
-converged, and the bit can drop again during tracking.
+row with no accept, counting from (and including) its first reversal.
+
+A rail reports converged (``OPT_STATUS.CONVERGED``) from the decision that
+converges its second common-mode group, which is also the decision that moves
+it to trim. The bit stays set through tracking and clears only when the rail's
+group state is reset (section 11.2). Trim moves one edge of one phase, so near
+the optimum its signal is a sixth of a common-mode move and its verdicts sit
+close to the noise. ``OPT_STATUS.TRIM_SETTLED`` shows the rail in trim with
+every switching edge's group converged at once, and it can drop again during
+tracking.
 
 11.2 Freeze and abort
 ---------------------
@@ -795,7 +804,8 @@ Store loads at one boundary       ``DT_CMD`` and ``FLOOR`` writes meeting an opt
 The registers are listed below. Rail registers sit at ``0x100 + 0x40 r`` plus the
 offset given. Phase registers sit at their base plus ``4 p``. In the six-phase
 build every rail-1 register (``FAULT1``, the rail-1 block, the rail-1 table
-entries and ``REJ_CNT`` of channel 1) is unmapped, and rail-1 bits of shared
+entries and the ``FE_RANGE``, ``FE_CHAN`` and ``REJ_CNT`` registers of channel
+1) is unmapped, and rail-1 bits of shared
 registers read 0. The C register header ``sw/bvr_regs.h`` gives the same map,
 fields and reset values for software.
 
@@ -818,7 +828,8 @@ Address     Name              Access  Reset        Fields
                                                    [6] SHOOT
 0x01C       FAULT1            W1C     0            Rail 1 causes, as FAULT0
 0x020       COMMIT            W1S     0            [1:0] coefficient commit per rail
-0x024       CNT_CLEAR         W1P     0            [0] clears every counter, reads 0
+0x024       CNT_CLEAR         W1P     0            [0] clears REJ_CNT, OC_CNT and SHOOT_CNT,
+                                                   reads 0
 0x028       PWM_CFG           RW      0x00183020   [7:0] MIN_PULSE ticks, [15:8] ERR_ADV cycles,
                                                    [23:16] IPH_LEAD cycles
 0x02C       COMP_CLAMP        RW      0x20000040   [13:0] UMIN ticks, [29:16] UMAX ticks
@@ -828,16 +839,8 @@ Address     Name              Access  Reset        Fields
 0x038       SHARE             RW      0x01000016   [3:0] SHARE_SHIFT, [7:4] SHARE_PSHIFT,
                                                    [25:16] TRIM_LIMIT
 0x03C       DT_CFG            RW      0x08         [7:0] BACKOFF ticks
-0x040       FE_ERR_RANGE      RW      0x7F80       [7:0] MIN, [15:8] MAX (signed)
-0x044       FE_ERR_CFG        RW      0x03400000   [0] MEDIAN, [15:8] STUCK, [23:16] STALE,
-                                                   [26:24] SOFT_SHIFT
+0x044       FE_ERR_CFG        RW      0x03000000   [26:24] SOFT_SHIFT
 0x048       FE_ERR_FROZEN     RW      0x0100       [15:0] FROZEN duty movement in ticks
-0x04C       FE_IPH_RANGE      RW      0x01FF0200   [9:0] MIN, [25:16] MAX (signed)
-0x050       FE_IPH_CFG        RW      0x404001     [0] MEDIAN, [15:8] STUCK, [23:16] STALE
-0x054       FE_VIN_RANGE      RW      0x0FFF0000   [11:0] MIN, [27:16] MAX
-0x058       FE_VIN_CFG        RW      0x400001     [0] MEDIAN, [15:8] STUCK, [23:16] STALE
-0x05C       FE_IIN_RANGE      RW      0x0FFF0000   [11:0] MIN, [27:16] MAX
-0x060       FE_IIN_CFG        RW      0x404001     [0] MEDIAN, [15:8] STUCK, [23:16] STALE
 0x080       OPT_CTRL          RW      0x40100400   [0] OPT_EN, [15:8] CONV_R, [23:16] START_STEP,
                                                    [31:24] MAX_STEP
 0x084       OPT_SETTLE        RW      0x100        [15:0] periods in REGULATE before optimizing
@@ -847,8 +850,8 @@ Address     Name              Access  Reset        Fields
 0x090       PE_LIMITS         RW      0x00140008   [15:0] REJ_LIMIT, [25:16] LOAD_DELTA (100 mA)
 0x094       LEARN_SEL         RW      0            [4:0] {band, phase} select for LEARN
 0x098       LEARN             RO      0x0000CDCD   [7:0] LH, [15:8] HL, [16] LH valid, [17] HL valid
-0x09C       OPT_STATUS        RO      0            [1:0] converged per rail, [12:8] group,
-                                                   [23:16] step
+0x09C       OPT_STATUS        RO      0            [1:0] CONVERGED per rail, [3:2] TRIM_SETTLED
+                                                   per rail, [12:8] group, [23:16] step
 0x0A0       OPT_DECISIONS     RO      0            [15:0] decisions taken
 0x0A4       PE_DP             RO      0            dP of the last group, signed
 0x0A8       PE_Z              RO      0            Z of the last group, signed
@@ -870,6 +873,16 @@ Address     Name              Access  Reset        Fields
 +0x24       BAND_THR2H        RW      0x00140258   [12:0] THR3, [28:16] HYST
 +0x28       DUTY              RO      0            [13:0] duty command, [17:16] load band
 +0x2C       IRAIL             RO      0            [12:0] rail current, last period
+0x180 + 4c  FE_RANGE          RW      channel      Channel c (section 5.4): MIN from bit 0 and
+                                                   MAX from bit 16, each as wide as the
+                                                   channel's code (signed for error and phase
+                                                   current). Reset 0x007F0080 (error),
+                                                   0x01FF0200 (phase current), 0x0FFF0000
+                                                   (input V and I)
+0x1C0 + 4c  FE_CHAN           RW      channel      Channel c: [0] MEDIAN, [15:8] STUCK,
+                                                   [23:16] STALE. Reset 0x400000 (error),
+                                                   0x404001 (phase current), 0x400001 (input
+                                                   V), 0x404001 (input I)
 0x200 + 4p  DT_LIVE           RO      0x0000CDCD   [7:0] DT_LH, [15:8] DT_HL live,
                                                    [23:16] LH floor, [31:24] HL floor
 0x220 + 4p  DT_CMD            RW      0xCDCD       [7:0] DT_LH, [15:8] DT_HL command
