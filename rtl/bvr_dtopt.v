@@ -63,6 +63,7 @@ module bvr_dtopt #(
     output wire             bvr_opt_group_start_o,
     output wire             bvr_opt_group_abort_o,
     output wire [RAILS-1:0] bvr_opt_converged_o,
+    output wire [RAILS-1:0] bvr_opt_trim_settled_o,
     output wire [     15:0] bvr_opt_decisions_o,
     output wire [     17:0] bvr_opt_learn_o,
     output wire [      4:0] bvr_opt_group_o,
@@ -258,6 +259,7 @@ module bvr_dtopt #(
       .group_start_o   (bvr_opt_group_start_o),
       .group_abort_o   (bvr_opt_group_abort_o),
       .converged_o     (bvr_opt_converged_o),
+      .trim_settled_o  (bvr_opt_trim_settled_o),
       .decisions_o     (bvr_opt_decisions_o),
       .group_o         (bvr_opt_group_o),
       .step_o          (bvr_opt_step_o)

@@ -49,6 +49,7 @@ module bvr_dtopt_ctrl #(
     output wire             group_start_o,
     output wire             group_abort_o,
     output wire [RAILS-1:0] converged_o,
+    output wire [RAILS-1:0] trim_settled_o,
     output wire [     15:0] decisions_o,
     output wire [      4:0] group_o,
     output wire [      7:0] step_o
@@ -260,7 +261,7 @@ module bvr_dtopt_ctrl #(
   reg start_q;
   reg abort_q;
   reg [COUNT_W-1:0] decisions_q;
-  reg [RAILS-1:0] converged_q;
+  reg [RAILS-1:0] trim_settled_q;
 
   // ===========================================================================
   // Selection
@@ -555,12 +556,13 @@ module bvr_dtopt_ctrl #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decisions_q <= {COUNT_W{1'b0}};
-      converged_q <= {RAILS{1'b0}};
+      trim_settled_q <= {RAILS{1'b0}};
     end else begin
       if (decided && decisions_q != {COUNT_W{1'b1}}) decisions_q <= decisions_q + 1'b1;
       for (rail_status = 0; rail_status < RAILS; rail_status = rail_status + 1) begin
-        converged_q[rail_status] <= !common_q[rail_status] && (&(trim_conv | ~(active_q & rail_edges(
-            rail_status[0])))) && (|(active_q & rail_edges(rail_status[0])));
+        trim_settled_q[rail_status] <= !common_q[rail_status] &&
+            (&(trim_conv | ~(active_q & rail_edges(rail_status[0])))) &&
+            (|(active_q & rail_edges(rail_status[0])));
       end
     end
   end
@@ -568,18 +570,19 @@ module bvr_dtopt_ctrl #(
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign opt_wr_o      = opt_wr;
-  assign opt_val_o     = use_b ? b_q : a_q;
-  assign learn_wr_o    = learn_wr;
-  assign short_o       = in_b_q & shorter;
-  assign member_o      = member_q;
-  assign use_b_o       = use_b;
-  assign frozen_o      = frozen;
-  assign group_start_o = start_q;
-  assign group_abort_o = abort_q;
-  assign converged_o   = converged_q;
-  assign decisions_o   = decisions_q;
-  assign group_o       = code_q;
-  assign step_o        = step_cur_q;
+  assign opt_wr_o       = opt_wr;
+  assign opt_val_o      = use_b ? b_q : a_q;
+  assign learn_wr_o     = learn_wr;
+  assign short_o        = in_b_q & shorter;
+  assign member_o       = member_q;
+  assign use_b_o        = use_b;
+  assign frozen_o       = frozen;
+  assign group_start_o  = start_q;
+  assign group_abort_o  = abort_q;
+  assign converged_o    = ~common_q;
+  assign trim_settled_o = trim_settled_q;
+  assign decisions_o    = decisions_q;
+  assign group_o        = code_q;
+  assign step_o         = step_cur_q;
 
 endmodule

@@ -63,6 +63,7 @@ module bvr_regs_apb #(
     input wire [       23:0] bvr_pe_z_i,
     input wire [       45:0] bvr_pe_var_i,
     input wire [  RAILS-1:0] bvr_opt_converged_i,
+    input wire [  RAILS-1:0] bvr_opt_trim_settled_i,
     input wire [       15:0] bvr_opt_decisions_i,
     input wire [       17:0] bvr_opt_learn_i,
     input wire [        4:0] bvr_opt_group_i,
@@ -164,6 +165,7 @@ module bvr_regs_apb #(
   always @* begin
     opt_status_comb                                     = 32'd0;
     opt_status_comb[BVR_OPT_CONVERGED_LSB+:RAILS]       = bvr_opt_converged_i;
+    opt_status_comb[BVR_OPT_TRIM_SETTLED_LSB+:RAILS]    = bvr_opt_trim_settled_i;
     opt_status_comb[BVR_OPT_GROUP_LSB+:BVR_OPT_GROUP_W] = bvr_opt_group_i;
     opt_status_comb[BVR_OPT_CUR_STEP_LSB+:BVR_DT_W]     = bvr_opt_step_i;
   end

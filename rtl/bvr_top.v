@@ -234,6 +234,7 @@ module bvr_top #(
   wire                         bvr_opt_group_start;
   wire                         bvr_opt_group_abort;
   wire [RAILS-1:0]             bvr_opt_converged;
+  wire [RAILS-1:0]             bvr_opt_trim_settled;
   wire [15:0]                  bvr_opt_decisions;
   wire [17:0]                  bvr_opt_learn;
   wire [4:0]                   bvr_opt_group;
@@ -524,6 +525,7 @@ module bvr_top #(
       .bvr_opt_group_start_o (bvr_opt_group_start),
       .bvr_opt_group_abort_o (bvr_opt_group_abort),
       .bvr_opt_converged_o   (bvr_opt_converged),
+      .bvr_opt_trim_settled_o (bvr_opt_trim_settled),
       .bvr_opt_decisions_o   (bvr_opt_decisions),
       .bvr_opt_learn_o       (bvr_opt_learn),
       .bvr_opt_group_o       (bvr_opt_group),
@@ -626,6 +628,7 @@ module bvr_top #(
       .bvr_pe_busy_i          (bvr_pe_busy),
       .bvr_pe_flag_i          (bvr_pe_flag),
       .bvr_opt_converged_i    (bvr_opt_converged),
+      .bvr_opt_trim_settled_i (bvr_opt_trim_settled),
       .bvr_opt_decisions_i    (bvr_opt_decisions),
       .bvr_opt_learn_i        (bvr_opt_learn),
       .bvr_opt_group_i        (bvr_opt_group),

@@ -299,6 +299,7 @@
 #define BVR_LEARN_HL_VALID            0x00020000u
 
 #define BVR_OPT_CONVERGED(r)          (0x1u << (uint32_t)(r))
+#define BVR_OPT_TRIM_SETTLED(r)       (0x4u << (uint32_t)(r))
 #define BVR_OPT_GROUP_SHIFT           8u
 #define BVR_OPT_GROUP_MASK            0x00001F00u
 #define BVR_OPT_STEP_SHIFT            16u

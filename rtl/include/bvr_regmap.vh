@@ -312,6 +312,7 @@ localparam integer BVR_LEARN_HL_LSB          = 8;
 localparam integer BVR_LEARN_LH_VALID        = 16;
 localparam integer BVR_LEARN_HL_VALID        = 17;
 localparam integer BVR_OPT_CONVERGED_LSB     = 0;
+localparam integer BVR_OPT_TRIM_SETTLED_LSB  = 2;
 localparam integer BVR_OPT_GROUP_LSB         = 8;
 localparam integer BVR_OPT_CUR_STEP_LSB      = 16;
 localparam integer BVR_OPT_DECISIONS_LSB     = 0;

@@ -71,6 +71,7 @@ module dtopt_harness
   logic               group_start;
   logic               group_abort;
   logic [  RAILS-1:0] converged;
+  logic [  RAILS-1:0] trim_settled;
   logic [       15:0] decisions;
   logic [       17:0] learn_data;
   logic [        4:0] group_code;
@@ -123,6 +124,7 @@ module dtopt_harness
       .bvr_opt_group_start_o  (group_start),
       .bvr_opt_group_abort_o  (group_abort),
       .bvr_opt_converged_o    (converged),
+      .bvr_opt_trim_settled_o (trim_settled),
       .bvr_opt_decisions_o    (decisions),
       .bvr_opt_learn_o        (learn_data),
       .bvr_opt_group_o        (group_code),
@@ -290,6 +292,10 @@ module dtopt_harness
       for (int r = 0; r < RAILS; r++)
         if (converged[r] !== model.converged(r))
           fail($sformatf("rail %0d converged %0b, model %0b", r, converged[r], model.converged(r)));
+      for (int r = 0; r < RAILS; r++)
+        if (trim_settled[r] !== model.trim_settled(r))
+          fail($sformatf("rail %0d trim settled %0b, model %0b", r, trim_settled[r],
+                         model.trim_settled(r)));
     end
   endtask
 

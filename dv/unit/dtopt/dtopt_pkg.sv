@@ -207,6 +207,10 @@ package dtopt_pkg;
     endfunction
 
     function bit converged(int r);
+      return !common[r];
+    endfunction
+
+    function bit trim_settled(int r);
       bit [11:0] mask = active & rail_mask(r);
       if (common[r] || mask == 0) return 0;
       for (int e = 0; e < EDGES; e++) if (mask[e] && !groups[e].conv) return 0;

@@ -72,11 +72,12 @@ task automatic test_converge();
   int limit = 6000;
   cfg.conv_r = 2;
   enable_optimizer();
-  while (limit > 0 && converged != {RAILS{1'b1}}) begin
+  while (limit > 0 && trim_settled != {RAILS{1'b1}}) begin
     wait_periods(1);
     limit--;
   end
-  if (converged != {RAILS{1'b1}}) fail("rails did not converge");
+  if (converged != {RAILS{1'b1}}) fail("rails did not report converged");
+  if (trim_settled != {RAILS{1'b1}}) fail("trim did not settle");
   if (start_codes.size() == 0 || !is_trim(start_codes[start_codes.size()-1]))
     fail("no trim group after common mode");
   for (int e = 0; e < EDGES; e++) begin

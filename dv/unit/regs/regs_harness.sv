@@ -78,6 +78,7 @@ module regs_harness #(
   logic                  pe_busy = 1'b0;
   logic                  pe_flag = 1'b0;
   logic [RAILS-1:0]      opt_converged = '0;
+  logic [RAILS-1:0]      opt_trim_settled = '0;
   logic [15:0]           opt_decisions = '0;
   logic [17:0]           opt_learn;
   logic [4:0]            opt_group = '0;
@@ -202,6 +203,7 @@ module regs_harness #(
       .bvr_pe_busy_i          (pe_busy),
       .bvr_pe_flag_i          (pe_flag),
       .bvr_opt_converged_i    (opt_converged),
+      .bvr_opt_trim_settled_i (opt_trim_settled),
       .bvr_opt_decisions_i    (opt_decisions),
       .bvr_opt_learn_i        (opt_learn),
       .bvr_opt_group_i        (opt_group),
@@ -1091,6 +1093,7 @@ module regs_harness #(
       pe_busy       = 1'($urandom);
       pe_flag       = 1'($urandom);
       opt_converged = RAILS'($urandom);
+      opt_trim_settled = RAILS'($urandom);
       opt_decisions = 16'($urandom);
       opt_group     = 5'($urandom);
       opt_step      = 8'($urandom);
@@ -1118,7 +1121,8 @@ module regs_harness #(
       end
       reg_expect(12'h330, {16'd0, oc_cnt});
 
-      reg_expect(12'h09C, {8'd0, opt_step, 3'd0, opt_group, 6'd0, 2'(opt_converged)});
+      reg_expect(12'h09C, {8'd0, opt_step, 3'd0, opt_group, 4'd0, 2'(opt_trim_settled),
+                           2'(opt_converged)});
       reg_expect(12'h0A0, {16'd0, opt_decisions});
       reg_expect(12'h0A4, {{8{pe_dp[23]}}, pe_dp});
       reg_expect(12'h0A8, {{8{pe_z[23]}}, pe_z});

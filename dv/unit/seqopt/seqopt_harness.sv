@@ -180,6 +180,7 @@ module seqopt_harness #(
   logic             opt_group_start;
   logic             opt_group_abort;
   logic [RAILS-1:0] opt_converged;
+  logic [RAILS-1:0] opt_trim_settled;
   logic [     15:0] opt_decisions;
   logic [     17:0] opt_learn;
   logic [      4:0] opt_group;
@@ -232,6 +233,7 @@ module seqopt_harness #(
       .bvr_opt_group_start_o(opt_group_start),
       .bvr_opt_group_abort_o(opt_group_abort),
       .bvr_opt_converged_o  (opt_converged),
+      .bvr_opt_trim_settled_o (opt_trim_settled),
       .bvr_opt_decisions_o  (opt_decisions),
       .bvr_opt_learn_o      (opt_learn),
       .bvr_opt_group_o      (opt_group),
