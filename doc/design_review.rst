@@ -211,6 +211,20 @@ that follows.
        back-off, whether or not the group still runs.
      - ``unit-dtopt dtopt_shoot_late``, ``6p opt_conv_60a`` (phase 5 ends
        with its floors at 18 to 21 ticks), ``6p dist_ripple``
+   * - DR-25
+     - The converged status needed every switching edge's trim group
+       converged at once. Near the optimum a trim move of one edge changes
+       input power by a sixth of a common-mode move, so at 20 A its verdicts
+       sit at the noise and one false accept resets a group's count. Both
+       CI convergence runs took 130 decisions (140 ms) without the status,
+       while input power was already within 0.13% of the grid minimum.
+     - Medium
+     - A rail reports converged from the decision that converges its second
+       common-mode group and moves it to trim, and the bit holds through
+       tracking until the group state resets. A separate status bit shows
+       every trim group converged at once.
+     - ``unit-dtopt dtopt_converge``, ``6p opt_conv_20a``,
+       ``6p opt_conv_60a``
 
 3. Second Review
 ================
