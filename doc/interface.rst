@@ -680,14 +680,16 @@ B better, otherwise                           B becomes A
 A better                                      Direction reverses, step halves
                                               (down to 1)
 Inconclusive, before the group's first        Step doubles (up to ``MAX_STEP``)
-accept or reversal
-Inconclusive, afterwards                      Direction reverses, step halves
+accept or reversal, step below ``MAX_STEP``
+Inconclusive, afterwards or at ``MAX_STEP``   Direction reverses, step halves
                                               (down to 1)
 ============================================  =================================
 
-An inconclusive verdict after the group's first accept or reversal is a
-reversal in every respect, like A better, so a step that straddles the minimum
-with equal loss at A and B is halved rather than repeated. A reversal clears
+An inconclusive verdict after the group's first accept or reversal, or with
+the step already at ``MAX_STEP``, is a reversal in every respect, like A
+better. A step that straddles the minimum with equal loss at A and B is
+therefore halved rather than repeated, and a group on a flat loss starts
+counting toward convergence instead of repeating its largest step. A reversal clears
 the group's last accept, so the step doubles only on an accept whose previous
 decision of the group was an accept in the same direction. A clamp skip is not
 a decision and is not a reversal.

@@ -330,9 +330,10 @@ module bvr_dtopt_ctrl #(
       new_early = 1'b0;
       new_moved = 1'b1;
       new_run   = {RUN_W{1'b0}};
-    end else if (verdict_q == VERDICT_A || !early_cur_q) begin
-      // Inconclusive after the first accept or reversal is taken as a
-      // reversal, or a step straddling the minimum would repeat unchanged.
+    end else if (verdict_q == VERDICT_A || !early_cur_q || step_cur_q >= step_limit) begin
+      // Inconclusive after the first accept or reversal, or at the largest
+      // step, is taken as a reversal, or a step straddling the minimum or a
+      // flat loss would repeat one setting unchanged.
       new_step     = (step_cur_q > 8'd1) ? {1'b0, step_cur_q[STEP_W-1:1]} : 8'd1;
       new_down     = ~down_cur_q;
       new_early    = 1'b0;

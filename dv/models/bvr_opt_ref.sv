@@ -467,7 +467,7 @@ module bvr_opt_ref #(
       for (int e = 0; e < Edges; e++) if (cur_members[e]) live[e] = set_b[e];
     end else if (verdict == VerdictA) begin
       reversal(code);
-    end else if (!groups[code].settled) begin
+    end else if (!groups[code].settled && groups[code].step < limit) begin
       groups[code].step = (2 * groups[code].step < limit) ? 2 * groups[code].step : limit;
     end else begin
       reversal(code);

@@ -588,6 +588,7 @@ module dtopt_harness
       "dtopt_shoot_hold":    test_shoot_hold();
       "dtopt_shoot_late":    test_shoot_late();
       "dtopt_flat":          test_flat();
+      "dtopt_flat_max":      test_flat_max();
       "dtopt_learn":         test_learn();
       "dtopt_rails":         test_rails();
       "dtopt_random":        test_random();

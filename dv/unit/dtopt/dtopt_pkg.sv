@@ -493,12 +493,14 @@ package dtopt_pkg;
         grp.moved = 0;
         grp.run   = grp.counting ? min2(grp.run + 1, 255) : 1;
         grp.counting = 1;
-      end else if (grp.early) begin
+      end else if (grp.early && grp.step < limit) begin
         grp.step = min2(2 * grp.step, limit);
       end else begin
-        // After the first accept or reversal, inconclusive is a reversal
+        // After the first accept or reversal, or at the largest step,
+        // inconclusive is a reversal
         grp.step  = grp.step > 1 ? grp.step / 2 : 1;
         grp.down  = !grp.down;
+        grp.early = 0;
         grp.moved = 0;
         grp.run   = grp.counting ? min2(grp.run + 1, 255) : 1;
         grp.counting = 1;

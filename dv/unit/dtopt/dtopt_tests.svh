@@ -22,12 +22,13 @@ task automatic test_double();
   enable_optimizer();
   wait_starts(10);
   wait_verdicts(1);
-  // Common mode alternates HL and LH, so each group shows 16, 32, 64, 64
-  if (start_steps[0] != 16 || start_steps[2] != 32 || start_steps[4] != 64 || start_steps[6] != 64)
+  // Common mode alternates HL and LH, so each group shows 16, 32, 64, and
+  // the inconclusive verdict at the largest step reverses to 32
+  if (start_steps[0] != 16 || start_steps[2] != 32 || start_steps[4] != 64 || start_steps[6] != 32)
     fail($sformatf("HL steps %0d %0d %0d %0d", start_steps[0], start_steps[2], start_steps[4],
                    start_steps[6]));
-  // The reversal halves the step
-  if (start_steps[8] != 32) fail($sformatf("HL step after reversal %0d", start_steps[8]));
+  // The reversal halves the step again
+  if (start_steps[8] != 16) fail($sformatf("HL step after reversal %0d", start_steps[8]));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -340,6 +341,37 @@ task automatic test_flat();
     if (trim_after[r] == 0) fail($sformatf("rail %0d did not move on to trim", r));
   end
   wait_verdicts(1);
+endtask
+
+// ---------------------------------------------------------------------------
+// Loss flat over the whole range from the power-on setting
+// ---------------------------------------------------------------------------
+task automatic test_flat_max();
+  int steps[4][$];
+  int limit = 4000;
+
+  flat_low       = 0;
+  flat_high      = 205;
+  cfg.step_start = 16;
+  cfg.step_max   = 64;
+  cfg.conv_r     = 3;
+  enable_optimizer();
+  while (limit > 0 && converged != {RAILS{1'b1}}) begin
+    wait_periods(1);
+    limit--;
+  end
+  if (converged != {RAILS{1'b1}}) fail("common mode did not converge on a flat loss");
+
+  // Steps 16, 32 and 64, then a reversal at the largest step
+  for (int i = 0; i < start_codes.size(); i++)
+    if (!is_trim(start_codes[i])) steps[start_codes[i]].push_back(start_steps[i]);
+  for (int code = 0; code < 2 * RAILS; code++) begin
+    if (steps[code].size() < 4 || steps[code][0] != 16 || steps[code][1] != 32 ||
+        steps[code][2] != 64 || steps[code][3] != 32)
+      fail($sformatf("common-mode group %0d steps %p, expected 16 32 64 32 ...", code,
+                     steps[code]));
+  end
+  for (int e = 0; e < EDGES; e++) if (live_of(e) != 205) fail($sformatf("edge %0d at %0d", e, live_of(e)));
 endtask
 
 // ---------------------------------------------------------------------------
