@@ -225,6 +225,19 @@ that follows.
        every trim group converged at once.
      - ``unit-dtopt dtopt_converge``, ``6p opt_conv_20a``,
        ``6p opt_conv_60a``
+   * - DR-26
+     - A group on a loss that is flat over more than ``MAX_STEP`` (the LH
+       edges at light load, where the valley current is negative) gets only
+       inconclusive verdicts. Its step doubles to ``MAX_STEP`` and its B
+       setting then repeats until noise gives an accept or a reversal, so a
+       flat common-mode group never converges and at 20 A a trim group on
+       LH3 was carried from 21 to 85 ticks by one false accept.
+     - Medium
+     - An inconclusive verdict with the step already at ``MAX_STEP`` is a
+       reversal, like one after the group's first accept or reversal.
+     - ``unit-dtopt dtopt_flat_max`` (loss flat over the whole range,
+       steps 16, 32, 64, 32, the rail converges at 205 ticks),
+       ``unit-dtopt dtopt_double``
 
 3. Second Review
 ================
