@@ -28,29 +28,14 @@ module bvr_frontend #(
     input wire [RAILS*2-1:0] bvr_seq_state_i,
     input wire               bvr_pe_win_start_i,
 
-    // Configuration
-    input wire [ 7:0] bvr_regs_err_min_i,
-    input wire [ 7:0] bvr_regs_err_max_i,
-    input wire        bvr_regs_err_med_i,
-    input wire [ 7:0] bvr_regs_err_stuck_i,
-    input wire [ 7:0] bvr_regs_err_stale_i,
-    input wire [ 2:0] bvr_regs_err_soft_shift_i,
-    input wire [ 9:0] bvr_regs_iph_min_i,
-    input wire [ 9:0] bvr_regs_iph_max_i,
-    input wire        bvr_regs_iph_med_i,
-    input wire [ 7:0] bvr_regs_iph_stuck_i,
-    input wire [ 7:0] bvr_regs_iph_stale_i,
-    input wire [11:0] bvr_regs_vin_min_i,
-    input wire [11:0] bvr_regs_vin_max_i,
-    input wire        bvr_regs_vin_med_i,
-    input wire [ 7:0] bvr_regs_vin_stuck_i,
-    input wire [ 7:0] bvr_regs_vin_stale_i,
-    input wire [11:0] bvr_regs_iin_min_i,
-    input wire [11:0] bvr_regs_iin_max_i,
-    input wire        bvr_regs_iin_med_i,
-    input wire [ 7:0] bvr_regs_iin_stuck_i,
-    input wire [ 7:0] bvr_regs_iin_stale_i,
-    input wire        bvr_regs_cnt_clr_i,
+    // Configuration, 12-bit range fields and 8-bit run and timeout fields per channel
+    input wire [  2:0] bvr_regs_err_soft_shift_i,
+    input wire [119:0] bvr_regs_fe_min_i,
+    input wire [119:0] bvr_regs_fe_max_i,
+    input wire [  9:0] bvr_regs_fe_med_i,
+    input wire [ 79:0] bvr_regs_fe_stuck_i,
+    input wire [ 79:0] bvr_regs_fe_stale_i,
+    input wire         bvr_regs_cnt_clr_i,
 
     // Error to compensator and protection
     output wire [RAILS-1:0]    bvr_fe_err_vld_o,
@@ -80,8 +65,11 @@ module bvr_frontend #(
   `include "bvr_defs.vh"
 
   localparam integer CHANNELS = 10;
+  localparam integer CH_IPH = 2;
   localparam integer CH_VIN = 8;
   localparam integer CH_IIN = 9;
+  localparam integer CODE_W = 12;
+  localparam integer FIELD_W = 8;
   localparam integer SCALE_W = 7;
 
   // Reject pulses by counter index
@@ -119,11 +107,11 @@ module bvr_frontend #(
           .tag_i     (1'b0),
           .vld_i     (bvr_err_vld_i[r]),
           .data_i    (bvr_err_data_i[r*BVR_ERR_W+:BVR_ERR_W]),
-          .min_i     (bvr_regs_err_min_i),
-          .max_i     (bvr_regs_err_max_i),
-          .med_i     (bvr_regs_err_med_i),
-          .stuck_i   (bvr_regs_err_stuck_i),
-          .stale_i   (bvr_regs_err_stale_i),
+          .min_i     (bvr_regs_fe_min_i[r*CODE_W+:BVR_ERR_W]),
+          .max_i     (bvr_regs_fe_max_i[r*CODE_W+:BVR_ERR_W]),
+          .med_i     (bvr_regs_fe_med_i[r]),
+          .stuck_i   (bvr_regs_fe_stuck_i[r*FIELD_W+:FIELD_W]),
+          .stale_i   (bvr_regs_fe_stale_i[r*FIELD_W+:FIELD_W]),
           .raw_vld_o (unused_raw_vld),
           .raw_o     (unused_raw),
           .raw_tag_o (unused_raw_tag),
@@ -224,11 +212,11 @@ module bvr_frontend #(
           .tag_i     (bvr_dpwm_iph_pre_i[k]),
           .vld_i     (bvr_iph_vld_i[k]),
           .data_i    (bvr_iph_data_i[k*BVR_IPH_W+:BVR_IPH_W]),
-          .min_i     (bvr_regs_iph_min_i),
-          .max_i     (bvr_regs_iph_max_i),
-          .med_i     (bvr_regs_iph_med_i),
-          .stuck_i   (bvr_regs_iph_stuck_i),
-          .stale_i   (bvr_regs_iph_stale_i),
+          .min_i     (bvr_regs_fe_min_i[(CH_IPH+k)*CODE_W+:BVR_IPH_W]),
+          .max_i     (bvr_regs_fe_max_i[(CH_IPH+k)*CODE_W+:BVR_IPH_W]),
+          .med_i     (bvr_regs_fe_med_i[CH_IPH+k]),
+          .stuck_i   (bvr_regs_fe_stuck_i[(CH_IPH+k)*FIELD_W+:FIELD_W]),
+          .stale_i   (bvr_regs_fe_stale_i[(CH_IPH+k)*FIELD_W+:FIELD_W]),
           .raw_vld_o (bvr_fe_iph_raw_vld_o[k]),
           .raw_o     (bvr_fe_iph_raw_o[k*BVR_IPH_W+:BVR_IPH_W]),
           .raw_tag_o (bvr_fe_iph_raw_pre_o[k]),
@@ -237,7 +225,7 @@ module bvr_frontend #(
           .smp_vld_o (bvr_fe_iph_vld_o[k]),
           .smp_o     (bvr_fe_iph_o[k*BVR_IPH_W+:BVR_IPH_W]),
           .smp_tag_o (bvr_fe_iph_pre_o[k]),
-          .rej_o     (rej[2+k]),
+          .rej_o     (rej[CH_IPH+k]),
           .stale_o   (unused_stale)
       );
     end
@@ -274,11 +262,11 @@ module bvr_frontend #(
       .tag_i     (1'b0),
       .vld_i     (bvr_vin_vld_i),
       .data_i    (bvr_vin_data_i),
-      .min_i     (bvr_regs_vin_min_i),
-      .max_i     (bvr_regs_vin_max_i),
-      .med_i     (bvr_regs_vin_med_i),
-      .stuck_i   (bvr_regs_vin_stuck_i),
-      .stale_i   (bvr_regs_vin_stale_i),
+      .min_i     (bvr_regs_fe_min_i[CH_VIN*CODE_W+:BVR_VIN_W]),
+      .max_i     (bvr_regs_fe_max_i[CH_VIN*CODE_W+:BVR_VIN_W]),
+      .med_i     (bvr_regs_fe_med_i[CH_VIN]),
+      .stuck_i   (bvr_regs_fe_stuck_i[CH_VIN*FIELD_W+:FIELD_W]),
+      .stale_i   (bvr_regs_fe_stale_i[CH_VIN*FIELD_W+:FIELD_W]),
       .raw_vld_o (unused_vin_raw_vld),
       .raw_o     (unused_vin_raw),
       .raw_tag_o (unused_vin_raw_tag),
@@ -302,11 +290,11 @@ module bvr_frontend #(
       .tag_i     (1'b0),
       .vld_i     (bvr_iin_vld_i),
       .data_i    (bvr_iin_data_i),
-      .min_i     (bvr_regs_iin_min_i),
-      .max_i     (bvr_regs_iin_max_i),
-      .med_i     (bvr_regs_iin_med_i),
-      .stuck_i   (bvr_regs_iin_stuck_i),
-      .stale_i   (bvr_regs_iin_stale_i),
+      .min_i     (bvr_regs_fe_min_i[CH_IIN*CODE_W+:BVR_IIN_W]),
+      .max_i     (bvr_regs_fe_max_i[CH_IIN*CODE_W+:BVR_IIN_W]),
+      .med_i     (bvr_regs_fe_med_i[CH_IIN]),
+      .stuck_i   (bvr_regs_fe_stuck_i[CH_IIN*FIELD_W+:FIELD_W]),
+      .stale_i   (bvr_regs_fe_stale_i[CH_IIN*FIELD_W+:FIELD_W]),
       .raw_vld_o (unused_iin_raw_vld),
       .raw_o     (unused_iin_raw),
       .raw_tag_o (unused_iin_raw_tag),
@@ -386,5 +374,10 @@ module bvr_frontend #(
 
   assign bvr_fe_win_rej_o = win_rej_q;
   assign bvr_fe_rej_evt_o = |rej;
+
+  // The upper bits of the narrower channels' range fields, and with one rail
+  // the words of channel 1, are read nowhere
+  wire unused_config = ^{bvr_regs_fe_min_i, bvr_regs_fe_max_i, bvr_regs_fe_med_i,
+                         bvr_regs_fe_stuck_i, bvr_regs_fe_stale_i};
 
 endmodule

@@ -78,28 +78,13 @@ module bvr_regs #(
     output wire [         3:0] bvr_regs_share_pshift_o,
     output wire [         9:0] bvr_regs_trim_limit_o,
     output wire [         7:0] bvr_regs_backoff_o,
-    output wire [         7:0] bvr_regs_err_min_o,
-    output wire [         7:0] bvr_regs_err_max_o,
-    output wire                bvr_regs_err_med_o,
-    output wire [         7:0] bvr_regs_err_stuck_o,
-    output wire [         7:0] bvr_regs_err_stale_o,
     output wire [        15:0] bvr_regs_err_frozen_o,
     output wire [         2:0] bvr_regs_err_soft_shift_o,
-    output wire [         9:0] bvr_regs_iph_min_o,
-    output wire [         9:0] bvr_regs_iph_max_o,
-    output wire                bvr_regs_iph_med_o,
-    output wire [         7:0] bvr_regs_iph_stuck_o,
-    output wire [         7:0] bvr_regs_iph_stale_o,
-    output wire [        11:0] bvr_regs_vin_min_o,
-    output wire [        11:0] bvr_regs_vin_max_o,
-    output wire                bvr_regs_vin_med_o,
-    output wire [         7:0] bvr_regs_vin_stuck_o,
-    output wire [         7:0] bvr_regs_vin_stale_o,
-    output wire [        11:0] bvr_regs_iin_min_o,
-    output wire [        11:0] bvr_regs_iin_max_o,
-    output wire                bvr_regs_iin_med_o,
-    output wire [         7:0] bvr_regs_iin_stuck_o,
-    output wire [         7:0] bvr_regs_iin_stale_o,
+    output wire [       119:0] bvr_regs_fe_min_o,
+    output wire [       119:0] bvr_regs_fe_max_o,
+    output wire [         9:0] bvr_regs_fe_med_o,
+    output wire [        79:0] bvr_regs_fe_stuck_o,
+    output wire [        79:0] bvr_regs_fe_stale_o,
     output wire                bvr_regs_cnt_clr_o,
     output wire [RAILS*10-1:0] bvr_regs_vset_o,
     output wire [ RAILS*8-1:0] bvr_regs_slew_o,
@@ -143,6 +128,7 @@ module bvr_regs #(
 
   localparam integer GLOBALS = BVR_GLOBALS;
   localparam integer RAIL_SELS = BVR_RAIL_WORDS;
+  localparam integer FE_CHANNELS = BVR_FE_CHANNELS;
 
   // ===========================================================================
   // Nets between the parts
@@ -151,6 +137,10 @@ module bvr_regs #(
   wire [               31:0] strobe_mask;
   wire [     GLOBALS*32-1:0] global_shadow;
   wire [     GLOBALS*32-1:0] global_live;
+  wire [ FE_CHANNELS*32-1:0] fe_range_shadow;
+  wire [ FE_CHANNELS*32-1:0] fe_range_live;
+  wire [ FE_CHANNELS*32-1:0] fe_chan_shadow;
+  wire [ FE_CHANNELS*32-1:0] fe_chan_live;
   wire [  BVR_PHASES*32-1:0] dt_cmd_shadow;
   wire [  BVR_PHASES*32-1:0] floor_shadow;
   wire [RAILS*RAIL_SELS-1:0] rail_hit;
@@ -166,6 +156,8 @@ module bvr_regs #(
   wire                       update_pending;
 
   wire [        GLOBALS-1:0] wsel_global;
+  wire [    FE_CHANNELS-1:0] wsel_fe_range;
+  wire [    FE_CHANNELS-1:0] wsel_fe_chan;
   wire [RAILS*RAIL_SELS-1:0] wsel_rail;
   wire [     BVR_PHASES-1:0] wsel_dt_cmd;
   wire [     BVR_PHASES-1:0] wsel_floor;
@@ -180,9 +172,10 @@ module bvr_regs #(
   // APB slave and decode
   // ===========================================================================
   bvr_regs_apb #(
-      .RAILS    (RAILS),
-      .GLOBALS  (GLOBALS),
-      .RAIL_SELS(RAIL_SELS)
+      .RAILS      (RAILS),
+      .GLOBALS    (GLOBALS),
+      .RAIL_SELS  (RAIL_SELS),
+      .FE_CHANNELS(FE_CHANNELS)
   ) u_apb (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -197,6 +190,8 @@ module bvr_regs #(
       .write_o               (apb_write),
       .strobe_mask_o         (strobe_mask),
       .wsel_global_o         (wsel_global),
+      .wsel_fe_range_o       (wsel_fe_range),
+      .wsel_fe_chan_o        (wsel_fe_chan),
       .wsel_rail_o           (wsel_rail),
       .wsel_dt_cmd_o         (wsel_dt_cmd),
       .wsel_floor_o          (wsel_floor),
@@ -207,6 +202,8 @@ module bvr_regs #(
       .wsel_cnt_clear_o      (wsel_cnt_clear),
       .wsel_learn_sel_o      (wsel_learn_sel),
       .global_shadow_i       (global_shadow),
+      .fe_range_shadow_i     (fe_range_shadow),
+      .fe_chan_shadow_i      (fe_chan_shadow),
       .dt_cmd_shadow_i       (dt_cmd_shadow),
       .floor_shadow_i        (floor_shadow),
       .rail_hit_i            (rail_hit),
@@ -242,8 +239,9 @@ module bvr_regs #(
   // Global, dead-time and floor words
   // ===========================================================================
   bvr_regs_cfg #(
-      .RAILS  (RAILS),
-      .GLOBALS(GLOBALS)
+      .RAILS      (RAILS),
+      .GLOBALS    (GLOBALS),
+      .FE_CHANNELS(FE_CHANNELS)
   ) u_cfg (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -251,6 +249,8 @@ module bvr_regs #(
       .strobe_mask_i        (strobe_mask),
       .write_i              (apb_write),
       .wsel_global_i        (wsel_global),
+      .wsel_fe_range_i      (wsel_fe_range),
+      .wsel_fe_chan_i       (wsel_fe_chan),
       .wsel_dt_cmd_i        (wsel_dt_cmd),
       .wsel_floor_i         (wsel_floor),
       .wsel_learn_sel_i     (wsel_learn_sel),
@@ -258,6 +258,10 @@ module bvr_regs #(
       .period_i             (bvr_dpwm_period_i),
       .global_shadow_o      (global_shadow),
       .global_live_o        (global_live),
+      .fe_range_shadow_o    (fe_range_shadow),
+      .fe_range_live_o      (fe_range_live),
+      .fe_chan_shadow_o     (fe_chan_shadow),
+      .fe_chan_live_o       (fe_chan_live),
       .dt_cmd_shadow_o      (dt_cmd_shadow),
       .floor_shadow_o       (floor_shadow),
       .update_pending_o     (update_pending),
@@ -336,29 +340,25 @@ module bvr_regs #(
   assign bvr_regs_backoff_o = global_live[BVR_GLOBAL_DT_CFG*32+BVR_BACKOFF_LSB+:BVR_DT_W];
 
   // Front end
-  assign bvr_regs_err_min_o = global_live[BVR_GLOBAL_ERR_RANGE*32+BVR_FE_MIN_LSB+:BVR_ERR_W];
-  assign bvr_regs_err_max_o = global_live[BVR_GLOBAL_ERR_RANGE*32+BVR_FE_ERR_MAX_LSB+:BVR_ERR_W];
-  assign bvr_regs_err_med_o = global_live[BVR_GLOBAL_ERR_CFG*32+BVR_FE_MEDIAN_LSB];
-  assign bvr_regs_err_stuck_o = global_live[BVR_GLOBAL_ERR_CFG*32+BVR_FE_STUCK_LSB+:BVR_BYTE_FIELD_W];
-  assign bvr_regs_err_stale_o = global_live[BVR_GLOBAL_ERR_CFG*32+BVR_FE_STALE_LSB+:BVR_BYTE_FIELD_W];
   assign bvr_regs_err_frozen_o = global_live[BVR_GLOBAL_ERR_FROZEN*32+BVR_FE_FROZEN_LSB+:BVR_CNT16_W];
   assign bvr_regs_err_soft_shift_o =
       global_live[BVR_GLOBAL_ERR_CFG*32+BVR_FE_SOFT_SHIFT_LSB+:BVR_FE_SOFT_SHIFT_W];
-  assign bvr_regs_iph_min_o = global_live[BVR_GLOBAL_IPH_RANGE*32+BVR_FE_MIN_LSB+:BVR_IPH_W];
-  assign bvr_regs_iph_max_o = global_live[BVR_GLOBAL_IPH_RANGE*32+BVR_FE_MAX_LSB+:BVR_IPH_W];
-  assign bvr_regs_iph_med_o = global_live[BVR_GLOBAL_IPH_CFG*32+BVR_FE_MEDIAN_LSB];
-  assign bvr_regs_iph_stuck_o = global_live[BVR_GLOBAL_IPH_CFG*32+BVR_FE_STUCK_LSB+:BVR_BYTE_FIELD_W];
-  assign bvr_regs_iph_stale_o = global_live[BVR_GLOBAL_IPH_CFG*32+BVR_FE_STALE_LSB+:BVR_BYTE_FIELD_W];
-  assign bvr_regs_vin_min_o = global_live[BVR_GLOBAL_VIN_RANGE*32+BVR_FE_MIN_LSB+:BVR_VIN_W];
-  assign bvr_regs_vin_max_o = global_live[BVR_GLOBAL_VIN_RANGE*32+BVR_FE_MAX_LSB+:BVR_VIN_W];
-  assign bvr_regs_vin_med_o = global_live[BVR_GLOBAL_VIN_CFG*32+BVR_FE_MEDIAN_LSB];
-  assign bvr_regs_vin_stuck_o = global_live[BVR_GLOBAL_VIN_CFG*32+BVR_FE_STUCK_LSB+:BVR_BYTE_FIELD_W];
-  assign bvr_regs_vin_stale_o = global_live[BVR_GLOBAL_VIN_CFG*32+BVR_FE_STALE_LSB+:BVR_BYTE_FIELD_W];
-  assign bvr_regs_iin_min_o = global_live[BVR_GLOBAL_IIN_RANGE*32+BVR_FE_MIN_LSB+:BVR_IIN_W];
-  assign bvr_regs_iin_max_o = global_live[BVR_GLOBAL_IIN_RANGE*32+BVR_FE_MAX_LSB+:BVR_IIN_W];
-  assign bvr_regs_iin_med_o = global_live[BVR_GLOBAL_IIN_CFG*32+BVR_FE_MEDIAN_LSB];
-  assign bvr_regs_iin_stuck_o = global_live[BVR_GLOBAL_IIN_CFG*32+BVR_FE_STUCK_LSB+:BVR_BYTE_FIELD_W];
-  assign bvr_regs_iin_stale_o = global_live[BVR_GLOBAL_IIN_CFG*32+BVR_FE_STALE_LSB+:BVR_BYTE_FIELD_W];
+
+  genvar g;
+
+  generate
+    for (g = 0; g < FE_CHANNELS; g = g + 1) begin : g_fe
+      assign bvr_regs_fe_min_o[g*BVR_FE_CODE_W+:BVR_FE_CODE_W] =
+          fe_range_live[g*32+BVR_FE_MIN_LSB+:BVR_FE_CODE_W];
+      assign bvr_regs_fe_max_o[g*BVR_FE_CODE_W+:BVR_FE_CODE_W] =
+          fe_range_live[g*32+BVR_FE_MAX_LSB+:BVR_FE_CODE_W];
+      assign bvr_regs_fe_med_o[g] = fe_chan_live[g*32+BVR_FE_MEDIAN_LSB];
+      assign bvr_regs_fe_stuck_o[g*BVR_BYTE_FIELD_W+:BVR_BYTE_FIELD_W] =
+          fe_chan_live[g*32+BVR_FE_STUCK_LSB+:BVR_BYTE_FIELD_W];
+      assign bvr_regs_fe_stale_o[g*BVR_BYTE_FIELD_W+:BVR_BYTE_FIELD_W] =
+          fe_chan_live[g*32+BVR_FE_STALE_LSB+:BVR_BYTE_FIELD_W];
+    end
+  endgenerate
 
   // Optimizer and estimator
   assign bvr_regs_opt_en_o = global_live[BVR_GLOBAL_OPT_CTRL*32+BVR_OPT_EN_LSB];
@@ -378,7 +378,6 @@ module bvr_regs #(
   // ===========================================================================
   // Rail banks
   // ===========================================================================
-  genvar g;
 
   generate
     for (g = 0; g < RAILS; g = g + 1) begin : g_rail
@@ -419,6 +418,6 @@ module bvr_regs #(
 
   // Reserved bits of the stored words, the protection field and the spare
   // fault cause are read nowhere
-  wire unused_inputs = ^{global_live, bvr_pprot_i};
+  wire unused_inputs = ^{global_live, fe_range_live, fe_chan_live, bvr_pprot_i};
 
 endmodule

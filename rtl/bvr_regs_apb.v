@@ -3,9 +3,10 @@
 // =============================================================================
 
 module bvr_regs_apb #(
-    parameter integer RAILS     = 1,
-    parameter integer GLOBALS   = 21,
-    parameter integer RAIL_SELS = 14
+    parameter integer RAILS       = 1,
+    parameter integer GLOBALS     = 14,
+    parameter integer RAIL_SELS   = 14,
+    parameter integer FE_CHANNELS = 10
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,6 +25,8 @@ module bvr_regs_apb #(
     output wire                       write_o,
     output wire [               31:0] strobe_mask_o,
     output wire [        GLOBALS-1:0] wsel_global_o,
+    output wire [    FE_CHANNELS-1:0] wsel_fe_range_o,
+    output wire [    FE_CHANNELS-1:0] wsel_fe_chan_o,
     output wire [RAILS*RAIL_SELS-1:0] wsel_rail_o,
     output wire [                5:0] wsel_dt_cmd_o,
     output wire [                5:0] wsel_floor_o,
@@ -36,6 +39,8 @@ module bvr_regs_apb #(
 
     // Stored words and rail banks
     input wire [     GLOBALS*32-1:0] global_shadow_i,
+    input wire [ FE_CHANNELS*32-1:0] fe_range_shadow_i,
+    input wire [ FE_CHANNELS*32-1:0] fe_chan_shadow_i,
     input wire [              191:0] dt_cmd_shadow_i,
     input wire [              191:0] floor_shadow_i,
     input wire [RAILS*RAIL_SELS-1:0] rail_hit_i,
@@ -74,7 +79,8 @@ module bvr_regs_apb #(
   `include "bvr_defs.vh"
   `include "bvr_regmap.vh"
 
-  localparam integer WSEL_W = GLOBALS + RAILS * RAIL_SELS + 2 * BVR_PHASES + RAILS + 5;
+  localparam integer WSEL_W = GLOBALS + 2 * FE_CHANNELS + RAILS * RAIL_SELS + 2 * BVR_PHASES +
+                              RAILS + 5;
 
   // ===========================================================================
   // Build identification
@@ -106,15 +112,8 @@ module bvr_regs_apb #(
         BVR_GLOBAL_PROT_VOLT:   global_addr = BVR_REG_PROT_VOLT;
         BVR_GLOBAL_SHARE:       global_addr = BVR_REG_SHARE;
         BVR_GLOBAL_DT_CFG:      global_addr = BVR_REG_DT_CFG;
-        BVR_GLOBAL_ERR_RANGE:   global_addr = BVR_REG_FE_ERR_RANGE;
         BVR_GLOBAL_ERR_CFG:     global_addr = BVR_REG_FE_ERR_CFG;
         BVR_GLOBAL_ERR_FROZEN:  global_addr = BVR_REG_FE_ERR_FROZEN;
-        BVR_GLOBAL_IPH_RANGE:   global_addr = BVR_REG_FE_IPH_RANGE;
-        BVR_GLOBAL_IPH_CFG:     global_addr = BVR_REG_FE_IPH_CFG;
-        BVR_GLOBAL_VIN_RANGE:   global_addr = BVR_REG_FE_VIN_RANGE;
-        BVR_GLOBAL_VIN_CFG:     global_addr = BVR_REG_FE_VIN_CFG;
-        BVR_GLOBAL_IIN_RANGE:   global_addr = BVR_REG_FE_IIN_RANGE;
-        BVR_GLOBAL_IIN_CFG:     global_addr = BVR_REG_FE_IIN_CFG;
         BVR_GLOBAL_OPT_CTRL:    global_addr = BVR_REG_OPT_CTRL;
         BVR_GLOBAL_OPT_SETTLE:  global_addr = BVR_REG_OPT_SETTLE;
         BVR_GLOBAL_PE_CFG:      global_addr = BVR_REG_PE_CFG;
@@ -176,6 +175,8 @@ module bvr_regs_apb #(
   // Address decode and read mux
   // ===========================================================================
   reg     [   GLOBALS-1:0] hit_global;
+  reg     [FE_CHANNELS-1:0] hit_fe_range;
+  reg     [FE_CHANNELS-1:0] hit_fe_chan;
   reg     [BVR_PHASES-1:0] hit_dt_cmd;
   reg     [BVR_PHASES-1:0] hit_floor;
   reg     [     RAILS-1:0] hit_fault;
@@ -195,6 +196,8 @@ module bvr_regs_apb #(
 
   always @* begin
     hit_global     = {GLOBALS{1'b0}};
+    hit_fe_range   = {FE_CHANNELS{1'b0}};
+    hit_fe_chan    = {FE_CHANNELS{1'b0}};
     hit_dt_cmd     = {BVR_PHASES{1'b0}};
     hit_floor      = {BVR_PHASES{1'b0}};
     hit_fault      = {RAILS{1'b0}};
@@ -327,19 +330,30 @@ module bvr_regs_apb #(
       end
     end
 
-    // Reject counters, the rail-1 error channel only with two rails
-    for (i = 0; i < BVR_REJ_CHANNELS; i = i + 1) begin
-      if ((i < RAILS || i >= BVR_ERR_CHANNELS) && bvr_paddr_i == word_addr(
-              BVR_REG_REJ_CNT, i[11:0]
-          )) begin
-        hit_read_only = 1'b1;
-        read_word     = read_word | ({16'd0, bvr_fe_rej_cnt_i[i*16+:16]} << BVR_COUNT_LSB);
+    // Front-end channels and reject counters, the rail-1 error channel only
+    // with two rails
+    for (i = 0; i < FE_CHANNELS; i = i + 1) begin
+      if (i < RAILS || i >= BVR_ERR_CHANNELS) begin
+        if (bvr_paddr_i == word_addr(BVR_REG_FE_RANGE, i[11:0])) begin
+          hit_fe_range[i] = 1'b1;
+          read_word       = read_word | fe_range_shadow_i[i*32+:32];
+        end
+        if (bvr_paddr_i == word_addr(BVR_REG_FE_CHAN, i[11:0])) begin
+          hit_fe_chan[i] = 1'b1;
+          read_word      = read_word | fe_chan_shadow_i[i*32+:32];
+        end
+        if (bvr_paddr_i == word_addr(BVR_REG_REJ_CNT, i[11:0])) begin
+          hit_read_only = 1'b1;
+          read_word     = read_word | ({16'd0, bvr_fe_rej_cnt_i[i*16+:16]} << BVR_COUNT_LSB);
+        end
       end
     end
   end
 
   assign hit_write = {
     hit_global,
+    hit_fe_range,
+    hit_fe_chan,
     rail_hit_i,
     hit_dt_cmd,
     hit_floor,
@@ -375,12 +389,12 @@ module bvr_regs_apb #(
   end
 
   // Write selects, registered in the setup phase
-  assign {wsel_global_o, wsel_rail_o, wsel_dt_cmd_o, wsel_floor_o,
+  assign {wsel_global_o, wsel_fe_range_o, wsel_fe_chan_o, wsel_rail_o, wsel_dt_cmd_o, wsel_floor_o,
           wsel_fault_o, wsel_irq_status_o, wsel_irq_enable_o, wsel_commit_o,
           wsel_cnt_clear_o, wsel_learn_sel_o} = wsel_q;
 
-  // The spare fault cause and, with one rail, the rail-1 reject counter are
-  // read nowhere
-  wire unused_inputs = ^{bvr_fe_rej_cnt_i, bvr_seq_fault_i};
+  // The spare fault cause and, with one rail, the rail-1 channel words and
+  // reject counter are read nowhere
+  wire unused_inputs = ^{bvr_fe_rej_cnt_i, fe_range_shadow_i, fe_chan_shadow_i, bvr_seq_fault_i};
 
 endmodule

@@ -1,10 +1,11 @@
 // =============================================================================
-// bvr_regs_cfg.v : global, dead-time and floor shadow and live words
+// bvr_regs_cfg.v : configuration shadow and live words
 // =============================================================================
 
 module bvr_regs_cfg #(
-    parameter integer RAILS   = 1,
-    parameter integer GLOBALS = 21
+    parameter integer RAILS       = 1,
+    parameter integer GLOBALS     = 14,
+    parameter integer FE_CHANNELS = 10
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,21 +14,27 @@ module bvr_regs_cfg #(
     input wire [       31:0] pwdata_i,
     input wire [       31:0] strobe_mask_i,
     input wire               write_i,
-    input wire [GLOBALS-1:0] wsel_global_i,
-    input wire [        5:0] wsel_dt_cmd_i,
-    input wire [        5:0] wsel_floor_i,
-    input wire               wsel_learn_sel_i,
-    input wire [  RAILS-1:0] rail_boundary_write_i,
-    input wire               period_i,
+    input wire [    GLOBALS-1:0] wsel_global_i,
+    input wire [FE_CHANNELS-1:0] wsel_fe_range_i,
+    input wire [FE_CHANNELS-1:0] wsel_fe_chan_i,
+    input wire [            5:0] wsel_dt_cmd_i,
+    input wire [            5:0] wsel_floor_i,
+    input wire                   wsel_learn_sel_i,
+    input wire [      RAILS-1:0] rail_boundary_write_i,
+    input wire                   period_i,
 
     // Stored words
-    output wire [GLOBALS*32-1:0] global_shadow_o,
-    output wire [GLOBALS*32-1:0] global_live_o,
-    output wire [         191:0] dt_cmd_shadow_o,
-    output wire [         191:0] floor_shadow_o,
-    output wire                  update_pending_o,
-    output wire [           4:0] learn_sel_o,
-    output wire                  var_load_o,
+    output wire [    GLOBALS*32-1:0] global_shadow_o,
+    output wire [    GLOBALS*32-1:0] global_live_o,
+    output wire [FE_CHANNELS*32-1:0] fe_range_shadow_o,
+    output wire [FE_CHANNELS*32-1:0] fe_range_live_o,
+    output wire [FE_CHANNELS*32-1:0] fe_chan_shadow_o,
+    output wire [FE_CHANNELS*32-1:0] fe_chan_live_o,
+    output wire [             191:0] dt_cmd_shadow_o,
+    output wire [             191:0] floor_shadow_o,
+    output wire                      update_pending_o,
+    output wire [               4:0] learn_sel_o,
+    output wire                      var_load_o,
 
     // Dead-time and floor writes to the store
     output wire [ 5:0] dt_wr_o,
@@ -57,18 +64,13 @@ module bvr_regs_cfg #(
         BVR_GLOBAL_PROT_VOLT:   global_mask = BVR_MASK_PROT_VOLT;
         BVR_GLOBAL_SHARE:       global_mask = BVR_MASK_SHARE;
         BVR_GLOBAL_DT_CFG:      global_mask = BVR_MASK_DT_CFG;
-        BVR_GLOBAL_ERR_RANGE:   global_mask = BVR_MASK_FE_ERR_RANGE;
         BVR_GLOBAL_ERR_CFG:     global_mask = BVR_MASK_FE_ERR_CFG;
         BVR_GLOBAL_ERR_FROZEN:  global_mask = BVR_MASK_FE_FROZEN;
-        BVR_GLOBAL_IPH_RANGE:   global_mask = BVR_MASK_FE_IPH_RANGE;
-        BVR_GLOBAL_VIN_RANGE:   global_mask = BVR_MASK_FE_VI_RANGE;
-        BVR_GLOBAL_IIN_RANGE:   global_mask = BVR_MASK_FE_VI_RANGE;
         BVR_GLOBAL_OPT_CTRL:    global_mask = BVR_MASK_OPT_CTRL;
         BVR_GLOBAL_OPT_SETTLE:  global_mask = BVR_MASK_OPT_SETTLE;
         BVR_GLOBAL_PE_CFG:      global_mask = BVR_MASK_PE_CFG;
         BVR_GLOBAL_PE_VAR_INIT: global_mask = BVR_MASK_PE_VAR_INIT;
-        BVR_GLOBAL_PE_LIMITS:   global_mask = BVR_MASK_PE_LIMITS;
-        default:                global_mask = BVR_MASK_FE_CFG;
+        default:                global_mask = BVR_MASK_PE_LIMITS;
       endcase
     end
   endfunction
@@ -83,21 +85,40 @@ module bvr_regs_cfg #(
         BVR_GLOBAL_PROT_VOLT:   global_reset = BVR_RESET_PROT_VOLT;
         BVR_GLOBAL_SHARE:       global_reset = BVR_RESET_SHARE;
         BVR_GLOBAL_DT_CFG:      global_reset = BVR_RESET_DT_CFG;
-        BVR_GLOBAL_ERR_RANGE:   global_reset = BVR_RESET_FE_ERR_RANGE;
         BVR_GLOBAL_ERR_CFG:     global_reset = BVR_RESET_FE_ERR_CFG;
         BVR_GLOBAL_ERR_FROZEN:  global_reset = BVR_RESET_FE_FROZEN;
-        BVR_GLOBAL_IPH_RANGE:   global_reset = BVR_RESET_FE_IPH_RANGE;
-        BVR_GLOBAL_IPH_CFG:     global_reset = BVR_RESET_FE_IPH_CFG;
-        BVR_GLOBAL_VIN_RANGE:   global_reset = BVR_RESET_FE_VI_RANGE;
-        BVR_GLOBAL_VIN_CFG:     global_reset = BVR_RESET_FE_VIN_CFG;
-        BVR_GLOBAL_IIN_RANGE:   global_reset = BVR_RESET_FE_VI_RANGE;
-        BVR_GLOBAL_IIN_CFG:     global_reset = BVR_RESET_FE_IIN_CFG;
         BVR_GLOBAL_OPT_CTRL:    global_reset = BVR_RESET_OPT_CTRL;
         BVR_GLOBAL_OPT_SETTLE:  global_reset = BVR_RESET_OPT_SETTLE;
         BVR_GLOBAL_PE_CFG:      global_reset = BVR_RESET_PE_CFG;
         BVR_GLOBAL_PE_VAR_INIT: global_reset = BVR_RESET_PE_VAR_INIT;
         default:                global_reset = BVR_RESET_PE_LIMITS;
       endcase
+    end
+  endfunction
+
+  // Channels 0 and 1 are the error channels, 2 to 7 phase currents, 8 and 9 input V and I
+  function [31:0] fe_range_mask(input integer channel);
+    begin
+      if (channel < BVR_FE_CH_IPH) fe_range_mask = BVR_MASK_FE_ERR_RANGE;
+      else if (channel < BVR_FE_CH_VIN) fe_range_mask = BVR_MASK_FE_IPH_RANGE;
+      else fe_range_mask = BVR_MASK_FE_VI_RANGE;
+    end
+  endfunction
+
+  function [31:0] fe_range_reset(input integer channel);
+    begin
+      if (channel < BVR_FE_CH_IPH) fe_range_reset = BVR_RESET_FE_ERR_RANGE;
+      else if (channel < BVR_FE_CH_VIN) fe_range_reset = BVR_RESET_FE_IPH_RANGE;
+      else fe_range_reset = BVR_RESET_FE_VI_RANGE;
+    end
+  endfunction
+
+  function [31:0] fe_chan_reset(input integer channel);
+    begin
+      if (channel < BVR_FE_CH_IPH) fe_chan_reset = BVR_RESET_FE_ERR_CHAN;
+      else if (channel < BVR_FE_CH_VIN) fe_chan_reset = BVR_RESET_FE_IPH_CHAN;
+      else if (channel == BVR_FE_CH_VIN) fe_chan_reset = BVR_RESET_FE_VIN_CHAN;
+      else fe_chan_reset = BVR_RESET_FE_IIN_CHAN;
     end
   endfunction
 
@@ -149,6 +170,52 @@ module bvr_regs_cfg #(
 
       assign global_shadow_o[g*32+:32] = shadow_q;
       assign global_live_o[g*32+:32]   = live_q;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Front-end channel words
+  // ===========================================================================
+  generate
+    for (g = 0; g < FE_CHANNELS; g = g + 1) begin : g_fe
+      if (g == 1 && RAILS == 1) begin : g_absent
+        assign fe_range_shadow_o[g*32+:32] = fe_range_reset(g);
+        assign fe_range_live_o[g*32+:32]   = fe_range_reset(g);
+        assign fe_chan_shadow_o[g*32+:32]  = fe_chan_reset(g);
+        assign fe_chan_live_o[g*32+:32]    = fe_chan_reset(g);
+      end else begin : g_present
+        reg  [31:0] range_shadow_q;
+        reg  [31:0] range_live_q;
+        reg  [31:0] chan_shadow_q;
+        reg  [31:0] chan_live_q;
+        wire [31:0] range_value = write_merge(range_shadow_q, fe_range_mask(g));
+        wire [31:0] chan_value = write_merge(chan_shadow_q, BVR_MASK_FE_CHAN);
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            range_shadow_q <= fe_range_reset(g);
+            range_live_q   <= fe_range_reset(g);
+            chan_shadow_q  <= fe_chan_reset(g);
+            chan_live_q    <= fe_chan_reset(g);
+          end else begin
+            if (write_i && wsel_fe_range_i[g]) begin
+              range_shadow_q <= range_value;
+            end
+            if (write_i && wsel_fe_chan_i[g]) begin
+              chan_shadow_q <= chan_value;
+            end
+            if (period_i) begin
+              range_live_q <= range_shadow_q;
+              chan_live_q  <= chan_shadow_q;
+            end
+          end
+        end
+
+        assign fe_range_shadow_o[g*32+:32] = range_shadow_q;
+        assign fe_range_live_o[g*32+:32]   = range_live_q;
+        assign fe_chan_shadow_o[g*32+:32]  = chan_shadow_q;
+        assign fe_chan_live_o[g*32+:32]    = chan_live_q;
+      end
     end
   endgenerate
 
@@ -206,8 +273,8 @@ module bvr_regs_cfg #(
   reg  update_pending_q;
   wire boundary_write;
 
-  assign boundary_write = write_i &
-                          (|{wsel_global_i, wsel_dt_cmd_i, wsel_floor_i, rail_boundary_write_i});
+  assign boundary_write = write_i & (|{wsel_global_i, wsel_fe_range_i, wsel_fe_chan_i,
+                                       wsel_dt_cmd_i, wsel_floor_i, rail_boundary_write_i});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

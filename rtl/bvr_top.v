@@ -173,28 +173,13 @@ module bvr_top #(
   wire [3:0]                   bvr_regs_share_pshift;
   wire [9:0]                   bvr_regs_trim_limit;
   wire [7:0]                   bvr_regs_backoff;
-  wire [7:0]                   bvr_regs_err_min;
-  wire [7:0]                   bvr_regs_err_max;
-  wire                         bvr_regs_err_med;
-  wire [7:0]                   bvr_regs_err_stuck;
-  wire [7:0]                   bvr_regs_err_stale;
   wire [15:0]                  bvr_regs_err_frozen;
   wire [2:0]                   bvr_regs_err_soft_shift;
-  wire [9:0]                   bvr_regs_iph_min;
-  wire [9:0]                   bvr_regs_iph_max;
-  wire                         bvr_regs_iph_med;
-  wire [7:0]                   bvr_regs_iph_stuck;
-  wire [7:0]                   bvr_regs_iph_stale;
-  wire [11:0]                  bvr_regs_vin_min;
-  wire [11:0]                  bvr_regs_vin_max;
-  wire                         bvr_regs_vin_med;
-  wire [7:0]                   bvr_regs_vin_stuck;
-  wire [7:0]                   bvr_regs_vin_stale;
-  wire [11:0]                  bvr_regs_iin_min;
-  wire [11:0]                  bvr_regs_iin_max;
-  wire                         bvr_regs_iin_med;
-  wire [7:0]                   bvr_regs_iin_stuck;
-  wire [7:0]                   bvr_regs_iin_stale;
+  wire [119:0]                 bvr_regs_fe_min;
+  wire [119:0]                 bvr_regs_fe_max;
+  wire [9:0]                   bvr_regs_fe_med;
+  wire [79:0]                  bvr_regs_fe_stuck;
+  wire [79:0]                  bvr_regs_fe_stale;
   wire                         bvr_regs_cnt_clr;
   wire [RAILS*BVR_VSET_W-1:0]  bvr_regs_vset;
   wire [RAILS*8-1:0]           bvr_regs_slew;
@@ -289,27 +274,12 @@ module bvr_top #(
       .bvr_seq_run_i        (bvr_seq_run),
       .bvr_seq_state_i      (bvr_seq_state),
       .bvr_pe_win_start_i   (bvr_pe_win_start),
-      .bvr_regs_err_min_i   (bvr_regs_err_min),
-      .bvr_regs_err_max_i   (bvr_regs_err_max),
-      .bvr_regs_err_med_i   (bvr_regs_err_med),
-      .bvr_regs_err_stuck_i (bvr_regs_err_stuck),
-      .bvr_regs_err_stale_i (bvr_regs_err_stale),
       .bvr_regs_err_soft_shift_i(bvr_regs_err_soft_shift),
-      .bvr_regs_iph_min_i   (bvr_regs_iph_min),
-      .bvr_regs_iph_max_i   (bvr_regs_iph_max),
-      .bvr_regs_iph_med_i   (bvr_regs_iph_med),
-      .bvr_regs_iph_stuck_i (bvr_regs_iph_stuck),
-      .bvr_regs_iph_stale_i (bvr_regs_iph_stale),
-      .bvr_regs_vin_min_i   (bvr_regs_vin_min),
-      .bvr_regs_vin_max_i   (bvr_regs_vin_max),
-      .bvr_regs_vin_med_i   (bvr_regs_vin_med),
-      .bvr_regs_vin_stuck_i (bvr_regs_vin_stuck),
-      .bvr_regs_vin_stale_i (bvr_regs_vin_stale),
-      .bvr_regs_iin_min_i   (bvr_regs_iin_min),
-      .bvr_regs_iin_max_i   (bvr_regs_iin_max),
-      .bvr_regs_iin_med_i   (bvr_regs_iin_med),
-      .bvr_regs_iin_stuck_i (bvr_regs_iin_stuck),
-      .bvr_regs_iin_stale_i (bvr_regs_iin_stale),
+      .bvr_regs_fe_min_i    (bvr_regs_fe_min),
+      .bvr_regs_fe_max_i    (bvr_regs_fe_max),
+      .bvr_regs_fe_med_i    (bvr_regs_fe_med),
+      .bvr_regs_fe_stuck_i  (bvr_regs_fe_stuck),
+      .bvr_regs_fe_stale_i  (bvr_regs_fe_stale),
       .bvr_regs_cnt_clr_i   (bvr_regs_cnt_clr),
       .bvr_fe_err_vld_o     (bvr_fe_err_vld),
       .bvr_fe_err_o         (bvr_fe_err),
@@ -652,28 +622,13 @@ module bvr_top #(
       .bvr_regs_share_pshift_o(bvr_regs_share_pshift),
       .bvr_regs_trim_limit_o  (bvr_regs_trim_limit),
       .bvr_regs_backoff_o     (bvr_regs_backoff),
-      .bvr_regs_err_min_o     (bvr_regs_err_min),
-      .bvr_regs_err_max_o     (bvr_regs_err_max),
-      .bvr_regs_err_med_o     (bvr_regs_err_med),
-      .bvr_regs_err_stuck_o   (bvr_regs_err_stuck),
-      .bvr_regs_err_stale_o   (bvr_regs_err_stale),
       .bvr_regs_err_frozen_o  (bvr_regs_err_frozen),
       .bvr_regs_err_soft_shift_o(bvr_regs_err_soft_shift),
-      .bvr_regs_iph_min_o     (bvr_regs_iph_min),
-      .bvr_regs_iph_max_o     (bvr_regs_iph_max),
-      .bvr_regs_iph_med_o     (bvr_regs_iph_med),
-      .bvr_regs_iph_stuck_o   (bvr_regs_iph_stuck),
-      .bvr_regs_iph_stale_o   (bvr_regs_iph_stale),
-      .bvr_regs_vin_min_o     (bvr_regs_vin_min),
-      .bvr_regs_vin_max_o     (bvr_regs_vin_max),
-      .bvr_regs_vin_med_o     (bvr_regs_vin_med),
-      .bvr_regs_vin_stuck_o   (bvr_regs_vin_stuck),
-      .bvr_regs_vin_stale_o   (bvr_regs_vin_stale),
-      .bvr_regs_iin_min_o     (bvr_regs_iin_min),
-      .bvr_regs_iin_max_o     (bvr_regs_iin_max),
-      .bvr_regs_iin_med_o     (bvr_regs_iin_med),
-      .bvr_regs_iin_stuck_o   (bvr_regs_iin_stuck),
-      .bvr_regs_iin_stale_o   (bvr_regs_iin_stale),
+      .bvr_regs_fe_min_o      (bvr_regs_fe_min),
+      .bvr_regs_fe_max_o      (bvr_regs_fe_max),
+      .bvr_regs_fe_med_o      (bvr_regs_fe_med),
+      .bvr_regs_fe_stuck_o    (bvr_regs_fe_stuck),
+      .bvr_regs_fe_stale_o    (bvr_regs_fe_stale),
       .bvr_regs_cnt_clr_o     (bvr_regs_cnt_clr),
       .bvr_regs_vset_o        (bvr_regs_vset),
       .bvr_regs_slew_o        (bvr_regs_slew),

@@ -26,15 +26,8 @@
 #define BVR_REG_PROT_VOLT       0x034u
 #define BVR_REG_SHARE           0x038u
 #define BVR_REG_DT_CFG          0x03Cu
-#define BVR_REG_FE_ERR_RANGE    0x040u
 #define BVR_REG_FE_ERR_CFG      0x044u
 #define BVR_REG_FE_ERR_FROZEN   0x048u
-#define BVR_REG_FE_IPH_RANGE    0x04Cu
-#define BVR_REG_FE_IPH_CFG      0x050u
-#define BVR_REG_FE_VIN_RANGE    0x054u
-#define BVR_REG_FE_VIN_CFG      0x058u
-#define BVR_REG_FE_IIN_RANGE    0x05Cu
-#define BVR_REG_FE_IIN_CFG      0x060u
 #define BVR_REG_FAULT(r)        (BVR_REG_FAULT0 + 4u * (uint32_t)(r))
 
 /* -----------------------------------------------------------------------------
@@ -75,6 +68,14 @@
 #define BVR_RREG_IRAIL          0x02Cu
 #define BVR_REG_RAIL(r, offset) \
   (BVR_REG_RAIL_BASE + BVR_REG_RAIL_STRIDE * (uint32_t)(r) + (offset))
+
+/* -----------------------------------------------------------------------------
+ * Front-end channel c, numbered as the reject counters
+ * ----------------------------------------------------------------------------- */
+#define BVR_REG_FE_RANGE_BASE   0x180u
+#define BVR_REG_FE_CHAN_BASE    0x1C0u
+#define BVR_REG_FE_RANGE(c)     (BVR_REG_FE_RANGE_BASE + 4u * (uint32_t)(c))
+#define BVR_REG_FE_CHAN(c)      (BVR_REG_FE_CHAN_BASE + 4u * (uint32_t)(c))
 
 /* -----------------------------------------------------------------------------
  * Dead times per phase p, table per rail r and band b, counters
@@ -185,11 +186,10 @@
 #define BVR_DT_CFG_BACKOFF_SHIFT      0u
 #define BVR_DT_CFG_BACKOFF_MASK       0x000000FFu
 
-/* The error range has MAX at bit 8, the other channels at bit 16 */
 #define BVR_FE_ERR_MIN_SHIFT          0u
 #define BVR_FE_ERR_MIN_MASK           0x000000FFu
-#define BVR_FE_ERR_MAX_SHIFT          8u
-#define BVR_FE_ERR_MAX_MASK           0x0000FF00u
+#define BVR_FE_ERR_MAX_SHIFT          16u
+#define BVR_FE_ERR_MAX_MASK           0x00FF0000u
 #define BVR_FE_IPH_MIN_SHIFT          0u
 #define BVR_FE_IPH_MIN_MASK           0x000003FFu
 #define BVR_FE_IPH_MAX_SHIFT          16u
@@ -341,15 +341,15 @@
 #define BVR_PROT_VOLT_RESET           0x0008CE32u
 #define BVR_SHARE_RESET               0x01000016u
 #define BVR_DT_CFG_RESET              0x00000008u
-#define BVR_FE_ERR_RANGE_RESET        0x00007F80u
-#define BVR_FE_ERR_CFG_RESET          0x03400000u
+#define BVR_FE_ERR_CFG_RESET          0x03000000u
 #define BVR_FE_ERR_FROZEN_RESET       0x00000100u
+#define BVR_FE_ERR_RANGE_RESET        0x007F0080u
 #define BVR_FE_IPH_RANGE_RESET        0x01FF0200u
-#define BVR_FE_IPH_CFG_RESET          0x00404001u
-#define BVR_FE_VIN_RANGE_RESET        0x0FFF0000u
-#define BVR_FE_VIN_CFG_RESET          0x00400001u
-#define BVR_FE_IIN_RANGE_RESET        0x0FFF0000u
-#define BVR_FE_IIN_CFG_RESET          0x00404001u
+#define BVR_FE_VI_RANGE_RESET         0x0FFF0000u
+#define BVR_FE_ERR_CHAN_RESET         0x00400000u
+#define BVR_FE_IPH_CHAN_RESET         0x00404001u
+#define BVR_FE_VIN_CHAN_RESET         0x00400001u
+#define BVR_FE_IIN_CHAN_RESET         0x00404001u
 #define BVR_VSET_RESET                0x00010320u
 #define BVR_SHED_RESET                0x00400000u
 #define BVR_SHED_THR_RESET            0x00640096u

@@ -29,15 +29,8 @@ localparam [11:0] BVR_REG_DT_CFG      = 12'h03C;
 // -----------------------------------------------------------------------------
 // Front end
 // -----------------------------------------------------------------------------
-localparam [11:0] BVR_REG_FE_ERR_RANGE  = 12'h040;
 localparam [11:0] BVR_REG_FE_ERR_CFG    = 12'h044;
 localparam [11:0] BVR_REG_FE_ERR_FROZEN = 12'h048;
-localparam [11:0] BVR_REG_FE_IPH_RANGE  = 12'h04C;
-localparam [11:0] BVR_REG_FE_IPH_CFG    = 12'h050;
-localparam [11:0] BVR_REG_FE_VIN_RANGE  = 12'h054;
-localparam [11:0] BVR_REG_FE_VIN_CFG    = 12'h058;
-localparam [11:0] BVR_REG_FE_IIN_RANGE  = 12'h05C;
-localparam [11:0] BVR_REG_FE_IIN_CFG    = 12'h060;
 
 // -----------------------------------------------------------------------------
 // Optimizer and estimator
@@ -77,6 +70,12 @@ localparam [11:0] BVR_RREG_DUTY       = 12'h028;
 localparam [11:0] BVR_RREG_IRAIL      = 12'h02C;
 
 // -----------------------------------------------------------------------------
+// Front-end channels, per channel c at base plus 4c
+// -----------------------------------------------------------------------------
+localparam [11:0] BVR_REG_FE_RANGE    = 12'h180;
+localparam [11:0] BVR_REG_FE_CHAN     = 12'h1C0;
+
+// -----------------------------------------------------------------------------
 // Dead times, per phase p at base plus 4p; table per rail r and band b
 // -----------------------------------------------------------------------------
 localparam [11:0] BVR_REG_DT_LIVE     = 12'h200;
@@ -94,7 +93,7 @@ localparam [11:0] BVR_REG_SHOOT_CNT   = 12'h334;
 // -----------------------------------------------------------------------------
 // Global configuration words, in register-block storage order
 // -----------------------------------------------------------------------------
-localparam integer BVR_GLOBALS             = 21;
+localparam integer BVR_GLOBALS             = 14;
 localparam integer BVR_GLOBAL_CTRL         = 0;
 localparam integer BVR_GLOBAL_PWM_CFG      = 1;
 localparam integer BVR_GLOBAL_COMP_CLAMP   = 2;
@@ -102,20 +101,13 @@ localparam integer BVR_GLOBAL_PROT_OC      = 3;
 localparam integer BVR_GLOBAL_PROT_VOLT    = 4;
 localparam integer BVR_GLOBAL_SHARE        = 5;
 localparam integer BVR_GLOBAL_DT_CFG       = 6;
-localparam integer BVR_GLOBAL_ERR_RANGE    = 7;
-localparam integer BVR_GLOBAL_ERR_CFG      = 8;
-localparam integer BVR_GLOBAL_ERR_FROZEN   = 9;
-localparam integer BVR_GLOBAL_IPH_RANGE    = 10;
-localparam integer BVR_GLOBAL_IPH_CFG      = 11;
-localparam integer BVR_GLOBAL_VIN_RANGE    = 12;
-localparam integer BVR_GLOBAL_VIN_CFG      = 13;
-localparam integer BVR_GLOBAL_IIN_RANGE    = 14;
-localparam integer BVR_GLOBAL_IIN_CFG      = 15;
-localparam integer BVR_GLOBAL_OPT_CTRL     = 16;
-localparam integer BVR_GLOBAL_OPT_SETTLE   = 17;
-localparam integer BVR_GLOBAL_PE_CFG       = 18;
-localparam integer BVR_GLOBAL_PE_VAR_INIT  = 19;
-localparam integer BVR_GLOBAL_PE_LIMITS    = 20;
+localparam integer BVR_GLOBAL_ERR_CFG      = 7;
+localparam integer BVR_GLOBAL_ERR_FROZEN   = 8;
+localparam integer BVR_GLOBAL_OPT_CTRL     = 9;
+localparam integer BVR_GLOBAL_OPT_SETTLE   = 10;
+localparam integer BVR_GLOBAL_PE_CFG       = 11;
+localparam integer BVR_GLOBAL_PE_VAR_INIT  = 12;
+localparam integer BVR_GLOBAL_PE_LIMITS    = 13;
 localparam integer BVR_RAIL_WORDS          = 14;
 
 // -----------------------------------------------------------------------------
@@ -194,6 +186,11 @@ localparam [0:0]  BVR_RST_AUTO_SHED   = 1'b0;
 // -----------------------------------------------------------------------------
 localparam [11:0] BVR_REG_WORD        = 12'h004;
 localparam integer BVR_REJ_CHANNELS   = 10;
+localparam integer BVR_FE_CHANNELS    = 10;
+localparam integer BVR_FE_CH_IPH      = 2;
+localparam integer BVR_FE_CH_VIN      = 8;
+localparam integer BVR_FE_CH_IIN      = 9;
+localparam integer BVR_FE_CODE_W      = 12;
 localparam integer BVR_FAULT_CAUSES   = 7;
 localparam integer BVR_IRQ_W          = 5;
 localparam integer BVR_ERR_CHANNELS   = 2;
@@ -253,9 +250,8 @@ localparam integer BVR_SHARE_PSHIFT_LSB      = 4;
 localparam integer BVR_SHARE_TRIM_LIMIT_LSB  = 16;
 localparam integer BVR_BACKOFF_LSB           = 0;
 
-// Front-end range: MAX sits at bit 8 for the error channel, 16 elsewhere
+// Front-end channel words
 localparam integer BVR_FE_MIN_LSB            = 0;
-localparam integer BVR_FE_ERR_MAX_LSB        = 8;
 localparam integer BVR_FE_MAX_LSB            = 16;
 localparam integer BVR_FE_MEDIAN_LSB         = 0;
 localparam integer BVR_FE_STUCK_LSB          = 8;
@@ -338,11 +334,11 @@ localparam [31:0] BVR_MASK_PROT_OC      = 32'h000F_03FF;
 localparam [31:0] BVR_MASK_PROT_VOLT    = 32'h00FF_FFFF;
 localparam [31:0] BVR_MASK_SHARE        = 32'h03FF_00FF;
 localparam [31:0] BVR_MASK_DT_CFG       = 32'h0000_00FF;
-localparam [31:0] BVR_MASK_FE_ERR_RANGE = 32'h0000_FFFF;
+localparam [31:0] BVR_MASK_FE_ERR_RANGE = 32'h00FF_00FF;
 localparam [31:0] BVR_MASK_FE_IPH_RANGE = 32'h03FF_03FF;
 localparam [31:0] BVR_MASK_FE_VI_RANGE  = 32'h0FFF_0FFF;
-localparam [31:0] BVR_MASK_FE_CFG       = 32'h00FF_FF01;
-localparam [31:0] BVR_MASK_FE_ERR_CFG   = 32'h07FF_FF01;
+localparam [31:0] BVR_MASK_FE_CHAN      = 32'h00FF_FF01;
+localparam [31:0] BVR_MASK_FE_ERR_CFG   = 32'h0700_0000;
 localparam [31:0] BVR_MASK_FE_FROZEN    = 32'h0000_FFFF;
 localparam [31:0] BVR_MASK_VSET         = 32'h00FF_03FF;
 localparam [31:0] BVR_MASK_SHED         = 32'h00FF_0107;
@@ -373,17 +369,18 @@ localparam [31:0] BVR_RESET_PROT_VOLT    = {8'd0, BVR_RST_UV_COUNT, BVR_RST_UV_T
 localparam [31:0] BVR_RESET_SHARE        = {6'd0, BVR_RST_TRIM_LIMIT, 8'd0,
                                             BVR_RST_SHARE_PSHIFT, BVR_RST_SHARE_SHIFT};
 localparam [31:0] BVR_RESET_DT_CFG       = {24'd0, BVR_RST_BACKOFF};
-localparam [31:0] BVR_RESET_FE_ERR_RANGE = {16'd0, BVR_RST_ERR_MAX, BVR_RST_ERR_MIN};
-localparam [31:0] BVR_RESET_FE_ERR_CFG   = {5'd0, BVR_RST_SOFT_SHIFT, BVR_RST_STALE,
-                                            BVR_RST_STUCK_ERR, 7'd0, BVR_RST_ERR_MEDIAN};
+localparam [31:0] BVR_RESET_FE_ERR_CFG   = {5'd0, BVR_RST_SOFT_SHIFT, 24'd0};
 localparam [31:0] BVR_RESET_FE_FROZEN    = {16'd0, BVR_RST_ERR_FROZEN};
+localparam [31:0] BVR_RESET_FE_ERR_RANGE = {8'd0, BVR_RST_ERR_MAX, 8'd0, BVR_RST_ERR_MIN};
 localparam [31:0] BVR_RESET_FE_IPH_RANGE = {6'd0, BVR_RST_IPH_MAX, 6'd0, BVR_RST_IPH_MIN};
-localparam [31:0] BVR_RESET_FE_IPH_CFG   = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_IPH,
-                                            7'd0, BVR_RST_IPH_MEDIAN};
 localparam [31:0] BVR_RESET_FE_VI_RANGE  = {4'd0, BVR_RST_VI_MAX, 4'd0, BVR_RST_VI_MIN};
-localparam [31:0] BVR_RESET_FE_VIN_CFG   = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_VIN,
+localparam [31:0] BVR_RESET_FE_ERR_CHAN  = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_ERR,
+                                            7'd0, BVR_RST_ERR_MEDIAN};
+localparam [31:0] BVR_RESET_FE_IPH_CHAN  = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_IPH,
+                                            7'd0, BVR_RST_IPH_MEDIAN};
+localparam [31:0] BVR_RESET_FE_VIN_CHAN  = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_VIN,
                                             7'd0, BVR_RST_VIN_MEDIAN};
-localparam [31:0] BVR_RESET_FE_IIN_CFG   = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_IIN,
+localparam [31:0] BVR_RESET_FE_IIN_CHAN  = {8'd0, BVR_RST_STALE, BVR_RST_STUCK_IIN,
                                             7'd0, BVR_RST_IIN_MEDIAN};
 localparam [31:0] BVR_RESET_VSET         = {8'd0, BVR_RST_SLEW, 6'd0, BVR_RST_VSET};
 localparam [31:0] BVR_RESET_SHED         = {8'd0, BVR_RST_DWELL, 7'd0, BVR_RST_AUTO_SHED,

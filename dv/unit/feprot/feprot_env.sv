@@ -46,28 +46,13 @@ module feprot_env #(
   logic [         5:0] stage_sync;
   logic [         5:0] shoot_sync;
 
-  // Configuration, fixed per run
-  logic [         7:0] err_min;
-  logic [         7:0] err_max;
-  logic                err_med;
-  logic [         7:0] err_stuck;
-  logic [         7:0] err_stale;
+  // Configuration, fixed per run, one field per channel
   logic [         2:0] err_soft_shift;
-  logic [         9:0] iph_min;
-  logic [         9:0] iph_max;
-  logic                iph_med;
-  logic [         7:0] iph_stuck;
-  logic [         7:0] iph_stale;
-  logic [        11:0] vin_min;
-  logic [        11:0] vin_max;
-  logic                vin_med;
-  logic [         7:0] vin_stuck;
-  logic [         7:0] vin_stale;
-  logic [        11:0] iin_min;
-  logic [        11:0] iin_max;
-  logic                iin_med;
-  logic [         7:0] iin_stuck;
-  logic [         7:0] iin_stale;
+  logic [       119:0] fe_min;
+  logic [       119:0] fe_max;
+  logic [         9:0] fe_med;
+  logic [        79:0] fe_stuck;
+  logic [        79:0] fe_stale;
   logic [         9:0] oc_limit;
   logic [         3:0] oc_persist;
   logic [         7:0] ov_thr;
@@ -127,27 +112,12 @@ module feprot_env #(
       .bvr_seq_run_i        (run),
       .bvr_seq_state_i      (state),
       .bvr_pe_win_start_i   (win_start),
-      .bvr_regs_err_min_i   (err_min),
-      .bvr_regs_err_max_i   (err_max),
-      .bvr_regs_err_med_i   (err_med),
-      .bvr_regs_err_stuck_i (err_stuck),
-      .bvr_regs_err_stale_i (err_stale),
       .bvr_regs_err_soft_shift_i(err_soft_shift),
-      .bvr_regs_iph_min_i   (iph_min),
-      .bvr_regs_iph_max_i   (iph_max),
-      .bvr_regs_iph_med_i   (iph_med),
-      .bvr_regs_iph_stuck_i (iph_stuck),
-      .bvr_regs_iph_stale_i (iph_stale),
-      .bvr_regs_vin_min_i   (vin_min),
-      .bvr_regs_vin_max_i   (vin_max),
-      .bvr_regs_vin_med_i   (vin_med),
-      .bvr_regs_vin_stuck_i (vin_stuck),
-      .bvr_regs_vin_stale_i (vin_stale),
-      .bvr_regs_iin_min_i   (iin_min),
-      .bvr_regs_iin_max_i   (iin_max),
-      .bvr_regs_iin_med_i   (iin_med),
-      .bvr_regs_iin_stuck_i (iin_stuck),
-      .bvr_regs_iin_stale_i (iin_stale),
+      .bvr_regs_fe_min_i    (fe_min),
+      .bvr_regs_fe_max_i    (fe_max),
+      .bvr_regs_fe_med_i    (fe_med),
+      .bvr_regs_fe_stuck_i  (fe_stuck),
+      .bvr_regs_fe_stale_i  (fe_stale),
       .bvr_regs_cnt_clr_i   (cnt_clr),
       .bvr_fe_err_vld_o     (fe_err_vld),
       .bvr_fe_err_o         (fe_err),
@@ -673,28 +643,33 @@ module feprot_env #(
   // ===========================================================================
   // Configuration
   // ===========================================================================
+  // Every channel gets its own range, median, stuck and stale setting, so a
+  // field taken from the wrong channel shows as a sample mismatch.
+  function automatic chan_model channel_model(int channel, int width, bit is_signed, int min_code,
+                                               int max_code, bit median_on, int stuck, int stale);
+    chan_model model = new(width, is_signed, 255);
+    model.min_code  = min_code;
+    model.max_code  = max_code;
+    model.median_on = median_on;
+    model.stuck     = stuck;
+    model.stale     = stale;
+    fe_min[channel*12+:12]  = 12'(min_code);
+    fe_max[channel*12+:12]  = 12'(max_code);
+    fe_med[channel]         = median_on;
+    fe_stuck[channel*8+:8]  = 8'(stuck);
+    fe_stale[channel*8+:8]  = 8'(stale);
+    return model;
+  endfunction
+
   task automatic configure();
-    err_min     = 8'(-100);
-    err_max     = 8'd100;
-    err_med     = 1'($urandom_range(1));
-    err_stuck   = ($urandom_range(1) != 0) ? 8'd5 : 8'd0;
-    err_stale   = 8'd12;
+    int stuck_choice[3] = '{0, 5, 6};
+
+    fe_min   = '0;
+    fe_max   = '0;
+    fe_med   = '0;
+    fe_stuck = '0;
+    fe_stale = '0;
     err_soft_shift = 3'($urandom_range(7));
-    iph_min     = 10'(-400);
-    iph_max     = 10'd400;
-    iph_med     = 1'($urandom_range(1));
-    iph_stuck   = 8'd6;
-    iph_stale   = 8'd12;
-    vin_min     = 12'd100;
-    vin_max     = 12'd3900;
-    vin_med     = 1'($urandom_range(1));
-    vin_stuck   = 8'd0;
-    vin_stale   = 8'd12;
-    iin_min     = 12'd50;
-    iin_max     = 12'd4000;
-    iin_med     = 1'b1;
-    iin_stuck   = 8'd5;
-    iin_stale   = 8'd14;
     oc_limit    = 10'd300;
     oc_persist  = 4'd3;
     ov_thr      = 8'd60;
@@ -705,33 +680,16 @@ module feprot_env #(
     trim_limit  = ($urandom_range(1) != 0) ? 10'd40 : 10'd600;
 
     for (int r = 0; r < RAILS; r++) begin
-      err_model[r]           = new(8, 1, 255);
-      err_model[r].min_code  = -100;
-      err_model[r].max_code  = 100;
-      err_model[r].median_on = err_med;
-      err_model[r].stuck     = int'(err_stuck);
-      err_model[r].stale     = int'(err_stale);
+      err_model[r] = channel_model(r, 8, 1, -100 + 7 * r, 100 - 9 * r, 1'($urandom_range(1)),
+                                   stuck_choice[$urandom_range(1)], 12 + r);
     end
     for (int k = 0; k < 6; k++) begin
-      iph_model[k]           = new(10, 1, 255);
-      iph_model[k].min_code  = -400;
-      iph_model[k].max_code  = 400;
-      iph_model[k].median_on = iph_med;
-      iph_model[k].stuck     = int'(iph_stuck);
-      iph_model[k].stale     = int'(iph_stale);
+      iph_model[k] = channel_model(2 + k, 10, 1, -400 + 10 * k, 400 - 15 * k,
+                                   1'($urandom_range(1)), stuck_choice[$urandom_range(2)],
+                                   10 + int'($urandom_range(4)));
     end
-    vin_model           = new(12, 0, 255);
-    vin_model.min_code  = int'(vin_min);
-    vin_model.max_code  = int'(vin_max);
-    vin_model.median_on = vin_med;
-    vin_model.stuck     = int'(vin_stuck);
-    vin_model.stale     = int'(vin_stale);
-    iin_model           = new(12, 0, 255);
-    iin_model.min_code  = int'(iin_min);
-    iin_model.max_code  = int'(iin_max);
-    iin_model.median_on = iin_med;
-    iin_model.stuck     = int'(iin_stuck);
-    iin_model.stale     = int'(iin_stale);
+    vin_model = channel_model(8, 12, 0, 100, 3900, 1'($urandom_range(1)), 0, 12);
+    iin_model = channel_model(9, 12, 0, 50, 4000, 1'b1, 5, 14);
   endtask
 
   // ===========================================================================

@@ -102,28 +102,13 @@ module regs_harness #(
   wire  [3:0]            share_shift;
   wire  [9:0]            trim_limit;
   wire  [7:0]            backoff;
-  wire  [7:0]            err_min;
-  wire  [7:0]            err_max;
-  wire                   err_med;
-  wire  [7:0]            err_stuck;
-  wire  [7:0]            err_stale;
   wire  [15:0]           err_frozen;
   wire  [ 2:0]           err_soft_shift;
-  wire  [9:0]            iph_min;
-  wire  [9:0]            iph_max;
-  wire                   iph_med;
-  wire  [7:0]            iph_stuck;
-  wire  [7:0]            iph_stale;
-  wire  [11:0]           vin_min;
-  wire  [11:0]           vin_max;
-  wire                   vin_med;
-  wire  [7:0]            vin_stuck;
-  wire  [7:0]            vin_stale;
-  wire  [11:0]           iin_min;
-  wire  [11:0]           iin_max;
-  wire                   iin_med;
-  wire  [7:0]            iin_stuck;
-  wire  [7:0]            iin_stale;
+  wire  [119:0]          fe_min;
+  wire  [119:0]          fe_max;
+  wire  [9:0]            fe_med;
+  wire  [79:0]           fe_stuck;
+  wire  [79:0]           fe_stale;
   wire                   cnt_clr;
   wire  [RAILS*10-1:0]   vset;
   wire  [RAILS*8-1:0]    slew;
@@ -227,28 +212,13 @@ module regs_harness #(
       .bvr_regs_share_pshift_o(share_pshift),
       .bvr_regs_trim_limit_o  (trim_limit),
       .bvr_regs_backoff_o     (backoff),
-      .bvr_regs_err_min_o     (err_min),
-      .bvr_regs_err_max_o     (err_max),
-      .bvr_regs_err_med_o     (err_med),
-      .bvr_regs_err_stuck_o   (err_stuck),
-      .bvr_regs_err_stale_o   (err_stale),
       .bvr_regs_err_frozen_o  (err_frozen),
       .bvr_regs_err_soft_shift_o(err_soft_shift),
-      .bvr_regs_iph_min_o     (iph_min),
-      .bvr_regs_iph_max_o     (iph_max),
-      .bvr_regs_iph_med_o     (iph_med),
-      .bvr_regs_iph_stuck_o   (iph_stuck),
-      .bvr_regs_iph_stale_o   (iph_stale),
-      .bvr_regs_vin_min_o     (vin_min),
-      .bvr_regs_vin_max_o     (vin_max),
-      .bvr_regs_vin_med_o     (vin_med),
-      .bvr_regs_vin_stuck_o   (vin_stuck),
-      .bvr_regs_vin_stale_o   (vin_stale),
-      .bvr_regs_iin_min_o     (iin_min),
-      .bvr_regs_iin_max_o     (iin_max),
-      .bvr_regs_iin_med_o     (iin_med),
-      .bvr_regs_iin_stuck_o   (iin_stuck),
-      .bvr_regs_iin_stale_o   (iin_stale),
+      .bvr_regs_fe_min_o      (fe_min),
+      .bvr_regs_fe_max_o      (fe_max),
+      .bvr_regs_fe_med_o      (fe_med),
+      .bvr_regs_fe_stuck_o    (fe_stuck),
+      .bvr_regs_fe_stale_o    (fe_stale),
       .bvr_regs_cnt_clr_o     (cnt_clr),
       .bvr_regs_vset_o        (vset),
       .bvr_regs_slew_o        (slew),
@@ -313,6 +283,20 @@ module regs_harness #(
     endcase
   endfunction
 
+  // Front-end channels: 0 and 1 error, 2 to 7 phase current, 8 input V, 9 input I
+  function automatic logic [31:0] fe_range_spec(int channel, bit want_mask);
+    if (channel < 2) return want_mask ? 32'h00FF_00FF : 32'h007F_0080;
+    if (channel < 8) return want_mask ? 32'h03FF_03FF : 32'h01FF_0200;
+    return want_mask ? 32'h0FFF_0FFF : 32'h0FFF_0000;
+  endfunction
+
+  function automatic logic [31:0] fe_chan_reset_spec(int channel);
+    if (channel < 2) return 32'h0040_0000;
+    if (channel < 8) return 32'h0040_4001;
+    if (channel == 8) return 32'h0040_0001;
+    return 32'h0040_4001;
+  endfunction
+
   function automatic void spec(input logic [11:0] addr, output access_e access,
                                output logic [31:0] reset, output logic [31:0] mask);
     /*verilator no_inline_task*/
@@ -339,15 +323,8 @@ module regs_harness #(
       12'h034: begin access = RW;  reset = 32'h0008_CE32; mask = 32'h00FF_FFFF; end
       12'h038: begin access = RW;  reset = 32'h0100_0016; mask = 32'h03FF_00FF; end
       12'h03C: begin access = RW;  reset = 32'h0000_0008; mask = 32'h0000_00FF; end
-      12'h040: begin access = RW;  reset = 32'h0000_7F80; mask = 32'h0000_FFFF; end
-      12'h044: begin access = RW;  reset = 32'h0340_0000; mask = 32'h07FF_FF01; end
+      12'h044: begin access = RW;  reset = 32'h0300_0000; mask = 32'h0700_0000; end
       12'h048: begin access = RW;  reset = 32'h0000_0100; mask = 32'h0000_FFFF; end
-      12'h04C: begin access = RW;  reset = 32'h01FF_0200; mask = 32'h03FF_03FF; end
-      12'h050: begin access = RW;  reset = 32'h0040_4001; mask = 32'h00FF_FF01; end
-      12'h054: begin access = RW;  reset = 32'h0FFF_0000; mask = 32'h0FFF_0FFF; end
-      12'h058: begin access = RW;  reset = 32'h0040_0001; mask = 32'h00FF_FF01; end
-      12'h05C: begin access = RW;  reset = 32'h0FFF_0000; mask = 32'h0FFF_0FFF; end
-      12'h060: begin access = RW;  reset = 32'h0040_4001; mask = 32'h00FF_FF01; end
       12'h080: begin access = RW;  reset = 32'h4010_0400; mask = 32'hFFFF_FF01; end
       12'h084: begin access = RW;  reset = 32'h0000_0100; mask = 32'h0000_FFFF; end
       12'h088: begin access = RW;  reset = 32'h3004_0807; mask = 32'hFF0F_FF1F; end
@@ -399,6 +376,16 @@ module regs_harness #(
     end
     for (int c = 0; c < 10; c++) begin
       if (addr == at('h300 + 4 * c) && (c != 1 || RAILS == 2)) access = RO;
+      if (addr == at('h180 + 4 * c) && (c != 1 || RAILS == 2)) begin
+        access = RW;
+        reset  = fe_range_spec(c, 1'b0);
+        mask   = fe_range_spec(c, 1'b1);
+      end
+      if (addr == at('h1C0 + 4 * c) && (c != 1 || RAILS == 2)) begin
+        access = RW;
+        reset  = fe_chan_reset_spec(c);
+        mask   = 32'h00FF_FF01;
+      end
     end
   endfunction
 
@@ -539,27 +526,18 @@ module regs_harness #(
           {where, ": SHARE"});
     w = shadow(12'h03C);
     check(backoff === w[7:0], {where, ": DT_CFG"});
-    w = shadow(12'h040);
-    check({err_max, err_min} === w[15:0], {where, ": FE_ERR_RANGE"});
-    w = shadow(12'h044);
-    check(err_med === w[0] && err_stuck === w[15:8] && err_stale === w[23:16] &&
-          err_soft_shift === w[26:24], {where, ": FE_ERR_CFG"});
+    check(err_soft_shift === shadow(12'h044) [26:24], {where, ": FE_ERR_CFG"});
     check(err_frozen === shadow(12'h048) [15:0], {where, ": FE_ERR_FROZEN"});
-    w = shadow(12'h04C);
-    check(iph_min === w[9:0] && iph_max === w[25:16], {where, ": FE_IPH_RANGE"});
-    w = shadow(12'h050);
-    check(iph_med === w[0] && iph_stuck === w[15:8] && iph_stale === w[23:16],
-          {where, ": FE_IPH_CFG"});
-    w = shadow(12'h054);
-    check(vin_min === w[11:0] && vin_max === w[27:16], {where, ": FE_VIN_RANGE"});
-    w = shadow(12'h058);
-    check(vin_med === w[0] && vin_stuck === w[15:8] && vin_stale === w[23:16],
-          {where, ": FE_VIN_CFG"});
-    w = shadow(12'h05C);
-    check(iin_min === w[11:0] && iin_max === w[27:16], {where, ": FE_IIN_RANGE"});
-    w = shadow(12'h060);
-    check(iin_med === w[0] && iin_stuck === w[15:8] && iin_stale === w[23:16],
-          {where, ": FE_IIN_CFG"});
+    for (int c = 0; c < 10; c++) begin
+      if (c != 1 || RAILS == 2) begin
+        w = shadow(at('h180 + 4 * c));
+        check(fe_min[c*12+:12] === w[11:0] && fe_max[c*12+:12] === w[27:16],
+              $sformatf("%s: FE_RANGE of channel %0d", where, c));
+        w = shadow(at('h1C0 + 4 * c));
+        check(fe_med[c] === w[0] && fe_stuck[c*8+:8] === w[15:8] && fe_stale[c*8+:8] === w[23:16],
+              $sformatf("%s: FE_CHAN of channel %0d", where, c));
+      end
+    end
     w = shadow(12'h080);
     check(opt_en === w[0] && opt_conv === w[15:8] && opt_start_step === w[23:16] &&
           opt_step_max === w[31:24], {where, ": OPT_CTRL"});
@@ -1218,6 +1196,62 @@ module regs_harness #(
 
 `include "regs_header.svh"
 
+  // Each channel's FE_RANGE and FE_CHAN in turn: the write shows in its own
+  // shadow only, goes live at the boundary, and leaves every other channel at
+  // the value the model holds. Channel 1 answers PSLVERR in the six-phase build.
+  task automatic test_fe_channels();
+    /*verilator no_inline_task*/
+    logic [31:0] rdata;
+    bit          slverr;
+    logic [31:0] range_word;
+    logic [31:0] chan_word;
+    logic [11:0] range_addr;
+    logic [11:0] chan_addr;
+
+    period_strobe();
+    for (int c = 0; c < 10; c++) begin
+      range_addr = at('h180 + 4 * c);
+      chan_addr  = at('h1C0 + 4 * c);
+      if (c == 1 && RAILS == 1) begin
+        apb_xfer(1'b1, range_addr, 32'h0011_0022, 4'hF, rdata, slverr);
+        check(slverr, "channel-1 FE_RANGE write without PSLVERR");
+        apb_xfer(1'b1, chan_addr, 32'h0011_2201, 4'hF, rdata, slverr);
+        check(slverr, "channel-1 FE_CHAN write without PSLVERR");
+        apb_xfer(1'b0, range_addr, '0, '0, rdata, slverr);
+        check(slverr, "channel-1 FE_RANGE read without PSLVERR");
+        apb_xfer(1'b0, chan_addr, '0, '0, rdata, slverr);
+        check(slverr, "channel-1 FE_CHAN read without PSLVERR");
+        reg_expect(12'h00C, 32'h0);
+        period_strobe();
+        check_live("after channel-1 writes");
+        continue;
+      end
+
+      range_word = ($urandom & fe_range_spec(c, 1'b1)) | 32'h0001_0001;
+      chan_word  = {8'd0, 8'(20 + c), 8'(3 + c), 7'd0, ~fe_chan_reset_spec(c) [0]};
+      reg_write(range_addr, range_word);
+      reg_write(chan_addr, chan_word);
+      model[range_addr] = range_word & fe_range_spec(c, 1'b1);
+      model[chan_addr]  = chan_word;
+
+      check(fe_stuck[c*8+:8] !== 8'(3 + c) && fe_stale[c*8+:8] !== 8'(20 + c),
+            $sformatf("channel %0d FE_CHAN live before the boundary", c));
+      reg_expect(range_addr, model[range_addr]);
+      reg_expect(chan_addr, chan_word);
+      reg_expect(12'h00C, 32'h0001_0000);
+      for (int other = 0; other < 10; other++) begin
+        if (other != c && (other != 1 || RAILS == 2)) begin
+          reg_expect(at('h180 + 4 * other), shadow(at('h180 + 4 * other)));
+          reg_expect(at('h1C0 + 4 * other), shadow(at('h1C0 + 4 * other)));
+        end
+      end
+
+      period_strobe();
+      reg_expect(12'h00C, 32'h0);
+      check_live($sformatf("after channel %0d writes", c));
+    end
+  endtask
+
   // Reset asserted at a random point of back-to-back random traffic. The
   // master samples PREADY on falling edges, so reset is asserted just after a
   // rising edge and the model is cleared only after the transfer that ended
@@ -1307,6 +1341,7 @@ module regs_harness #(
       "reset_traffic": test_reset_traffic();
       "header_map":   test_header_map();
       "sw_program":   test_sw_program();
+      "fe_channels":  test_fe_channels();
       default:        check(0, {"unknown test ", test_name});
     endcase
     failed = (errors != 0);

@@ -65,15 +65,8 @@
     rtl_view["BVR_REG_PROT_VOLT"]     = 32'(BVR_REG_PROT_VOLT);
     rtl_view["BVR_REG_SHARE"]         = 32'(BVR_REG_SHARE);
     rtl_view["BVR_REG_DT_CFG"]        = 32'(BVR_REG_DT_CFG);
-    rtl_view["BVR_REG_FE_ERR_RANGE"]  = 32'(BVR_REG_FE_ERR_RANGE);
     rtl_view["BVR_REG_FE_ERR_CFG"]    = 32'(BVR_REG_FE_ERR_CFG);
     rtl_view["BVR_REG_FE_ERR_FROZEN"] = 32'(BVR_REG_FE_ERR_FROZEN);
-    rtl_view["BVR_REG_FE_IPH_RANGE"]  = 32'(BVR_REG_FE_IPH_RANGE);
-    rtl_view["BVR_REG_FE_IPH_CFG"]    = 32'(BVR_REG_FE_IPH_CFG);
-    rtl_view["BVR_REG_FE_VIN_RANGE"]  = 32'(BVR_REG_FE_VIN_RANGE);
-    rtl_view["BVR_REG_FE_VIN_CFG"]    = 32'(BVR_REG_FE_VIN_CFG);
-    rtl_view["BVR_REG_FE_IIN_RANGE"]  = 32'(BVR_REG_FE_IIN_RANGE);
-    rtl_view["BVR_REG_FE_IIN_CFG"]    = 32'(BVR_REG_FE_IIN_CFG);
     rtl_view["BVR_REG_OPT_CTRL"]      = 32'(BVR_REG_OPT_CTRL);
     rtl_view["BVR_REG_OPT_SETTLE"]    = 32'(BVR_REG_OPT_SETTLE);
     rtl_view["BVR_REG_PE_CFG"]        = 32'(BVR_REG_PE_CFG);
@@ -112,6 +105,8 @@
     rtl_view["BVR_REG_REJ_CNT_BASE"]   = 32'(BVR_REG_REJ_CNT);
     rtl_view["BVR_REG_OC_CNT"]         = 32'(BVR_REG_OC_CNT);
     rtl_view["BVR_REG_SHOOT_CNT_BASE"] = 32'(BVR_REG_SHOOT_CNT);
+    rtl_view["BVR_REG_FE_RANGE_BASE"]  = 32'(BVR_REG_FE_RANGE);
+    rtl_view["BVR_REG_FE_CHAN_BASE"]   = 32'(BVR_REG_FE_CHAN);
 
     // Block constants
     rtl_view["BVR_PHASES"]       = 32'(BVR_PHASES);
@@ -170,7 +165,7 @@
     view_field("BVR_SHARE_TRIM_LIMIT", BVR_SHARE_TRIM_LIMIT_LSB, BVR_TRIM_W);
     view_field("BVR_DT_CFG_BACKOFF", BVR_BACKOFF_LSB, BVR_DT_W);
     view_field("BVR_FE_ERR_MIN", BVR_FE_MIN_LSB, BVR_ERR_W);
-    view_field("BVR_FE_ERR_MAX", BVR_FE_ERR_MAX_LSB, BVR_ERR_W);
+    view_field("BVR_FE_ERR_MAX", BVR_FE_MAX_LSB, BVR_ERR_W);
     view_field("BVR_FE_IPH_MIN", BVR_FE_MIN_LSB, BVR_IPH_W);
     view_field("BVR_FE_IPH_MAX", BVR_FE_MAX_LSB, BVR_IPH_W);
     view_field("BVR_FE_VI_MIN", BVR_FE_MIN_LSB, BVR_VIN_W);
@@ -252,15 +247,15 @@
     rtl_view["BVR_PROT_VOLT_RESET"]     = BVR_RESET_PROT_VOLT;
     rtl_view["BVR_SHARE_RESET"]         = BVR_RESET_SHARE;
     rtl_view["BVR_DT_CFG_RESET"]        = BVR_RESET_DT_CFG;
-    rtl_view["BVR_FE_ERR_RANGE_RESET"]  = BVR_RESET_FE_ERR_RANGE;
     rtl_view["BVR_FE_ERR_CFG_RESET"]    = BVR_RESET_FE_ERR_CFG;
     rtl_view["BVR_FE_ERR_FROZEN_RESET"] = BVR_RESET_FE_FROZEN;
+    rtl_view["BVR_FE_ERR_RANGE_RESET"]  = BVR_RESET_FE_ERR_RANGE;
     rtl_view["BVR_FE_IPH_RANGE_RESET"]  = BVR_RESET_FE_IPH_RANGE;
-    rtl_view["BVR_FE_IPH_CFG_RESET"]    = BVR_RESET_FE_IPH_CFG;
-    rtl_view["BVR_FE_VIN_RANGE_RESET"]  = BVR_RESET_FE_VI_RANGE;
-    rtl_view["BVR_FE_VIN_CFG_RESET"]    = BVR_RESET_FE_VIN_CFG;
-    rtl_view["BVR_FE_IIN_RANGE_RESET"]  = BVR_RESET_FE_VI_RANGE;
-    rtl_view["BVR_FE_IIN_CFG_RESET"]    = BVR_RESET_FE_IIN_CFG;
+    rtl_view["BVR_FE_VI_RANGE_RESET"]   = BVR_RESET_FE_VI_RANGE;
+    rtl_view["BVR_FE_ERR_CHAN_RESET"]   = BVR_RESET_FE_ERR_CHAN;
+    rtl_view["BVR_FE_IPH_CHAN_RESET"]   = BVR_RESET_FE_IPH_CHAN;
+    rtl_view["BVR_FE_VIN_CHAN_RESET"]   = BVR_RESET_FE_VIN_CHAN;
+    rtl_view["BVR_FE_IIN_CHAN_RESET"]   = BVR_RESET_FE_IIN_CHAN;
     rtl_view["BVR_VSET_RESET"]          = BVR_RESET_VSET;
     rtl_view["BVR_SHED_RESET"]          = BVR_RESET_SHED;
     rtl_view["BVR_SHED_THR_RESET"]      = BVR_RESET_SHED_THR;

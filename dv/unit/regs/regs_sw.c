@@ -40,15 +40,8 @@ static const struct {
     CONSTANT(BVR_REG_PROT_VOLT),
     CONSTANT(BVR_REG_SHARE),
     CONSTANT(BVR_REG_DT_CFG),
-    CONSTANT(BVR_REG_FE_ERR_RANGE),
     CONSTANT(BVR_REG_FE_ERR_CFG),
     CONSTANT(BVR_REG_FE_ERR_FROZEN),
-    CONSTANT(BVR_REG_FE_IPH_RANGE),
-    CONSTANT(BVR_REG_FE_IPH_CFG),
-    CONSTANT(BVR_REG_FE_VIN_RANGE),
-    CONSTANT(BVR_REG_FE_VIN_CFG),
-    CONSTANT(BVR_REG_FE_IIN_RANGE),
-    CONSTANT(BVR_REG_FE_IIN_CFG),
     CONSTANT(BVR_REG_OPT_CTRL),
     CONSTANT(BVR_REG_OPT_SETTLE),
     CONSTANT(BVR_REG_PE_CFG),
@@ -85,6 +78,8 @@ static const struct {
     CONSTANT(BVR_REG_REJ_CNT_BASE),
     CONSTANT(BVR_REG_OC_CNT),
     CONSTANT(BVR_REG_SHOOT_CNT_BASE),
+    CONSTANT(BVR_REG_FE_RANGE_BASE),
+    CONSTANT(BVR_REG_FE_CHAN_BASE),
     CONSTANT(BVR_PHASES),
     CONSTANT(BVR_BANDS),
     CONSTANT(BVR_REJ_CHANNELS),
@@ -277,15 +272,15 @@ static const struct {
     CONSTANT(BVR_PROT_VOLT_RESET),
     CONSTANT(BVR_SHARE_RESET),
     CONSTANT(BVR_DT_CFG_RESET),
-    CONSTANT(BVR_FE_ERR_RANGE_RESET),
     CONSTANT(BVR_FE_ERR_CFG_RESET),
     CONSTANT(BVR_FE_ERR_FROZEN_RESET),
+    CONSTANT(BVR_FE_ERR_RANGE_RESET),
     CONSTANT(BVR_FE_IPH_RANGE_RESET),
-    CONSTANT(BVR_FE_IPH_CFG_RESET),
-    CONSTANT(BVR_FE_VIN_RANGE_RESET),
-    CONSTANT(BVR_FE_VIN_CFG_RESET),
-    CONSTANT(BVR_FE_IIN_RANGE_RESET),
-    CONSTANT(BVR_FE_IIN_CFG_RESET),
+    CONSTANT(BVR_FE_VI_RANGE_RESET),
+    CONSTANT(BVR_FE_ERR_CHAN_RESET),
+    CONSTANT(BVR_FE_IPH_CHAN_RESET),
+    CONSTANT(BVR_FE_VIN_CHAN_RESET),
+    CONSTANT(BVR_FE_IIN_CHAN_RESET),
     CONSTANT(BVR_VSET_RESET),
     CONSTANT(BVR_SHED_RESET),
     CONSTANT(BVR_SHED_THR_RESET),
@@ -442,15 +437,20 @@ int bvr_sw_build(int rails) {
   reg_expect(BVR_REG_PROT_VOLT, BVR_PROT_VOLT_RESET, "PROT_VOLT reset");
   reg_expect(BVR_REG_SHARE, BVR_SHARE_RESET, "SHARE reset");
   reg_expect(BVR_REG_DT_CFG, BVR_DT_CFG_RESET, "DT_CFG reset");
-  reg_expect(BVR_REG_FE_ERR_RANGE, BVR_FE_ERR_RANGE_RESET, "FE_ERR_RANGE reset");
   reg_expect(BVR_REG_FE_ERR_CFG, BVR_FE_ERR_CFG_RESET, "FE_ERR_CFG reset");
   reg_expect(BVR_REG_FE_ERR_FROZEN, BVR_FE_ERR_FROZEN_RESET, "FE_ERR_FROZEN reset");
-  reg_expect(BVR_REG_FE_IPH_RANGE, BVR_FE_IPH_RANGE_RESET, "FE_IPH_RANGE reset");
-  reg_expect(BVR_REG_FE_IPH_CFG, BVR_FE_IPH_CFG_RESET, "FE_IPH_CFG reset");
-  reg_expect(BVR_REG_FE_VIN_RANGE, BVR_FE_VIN_RANGE_RESET, "FE_VIN_RANGE reset");
-  reg_expect(BVR_REG_FE_VIN_CFG, BVR_FE_VIN_CFG_RESET, "FE_VIN_CFG reset");
-  reg_expect(BVR_REG_FE_IIN_RANGE, BVR_FE_IIN_RANGE_RESET, "FE_IIN_RANGE reset");
-  reg_expect(BVR_REG_FE_IIN_CFG, BVR_FE_IIN_CFG_RESET, "FE_IIN_CFG reset");
+  for (int rail = 0; rail < rails; rail++) {
+    reg_expect(BVR_REG_FE_RANGE(BVR_REJ_CH_ERR(rail)), BVR_FE_ERR_RANGE_RESET, "error FE_RANGE reset");
+    reg_expect(BVR_REG_FE_CHAN(BVR_REJ_CH_ERR(rail)), BVR_FE_ERR_CHAN_RESET, "error FE_CHAN reset");
+  }
+  for (uint32_t phase = 0; phase < BVR_PHASES; phase++) {
+    reg_expect(BVR_REG_FE_RANGE(BVR_REJ_CH_IPH(phase)), BVR_FE_IPH_RANGE_RESET, "phase FE_RANGE reset");
+    reg_expect(BVR_REG_FE_CHAN(BVR_REJ_CH_IPH(phase)), BVR_FE_IPH_CHAN_RESET, "phase FE_CHAN reset");
+  }
+  reg_expect(BVR_REG_FE_RANGE(BVR_REJ_CH_VIN), BVR_FE_VI_RANGE_RESET, "input V FE_RANGE reset");
+  reg_expect(BVR_REG_FE_CHAN(BVR_REJ_CH_VIN), BVR_FE_VIN_CHAN_RESET, "input V FE_CHAN reset");
+  reg_expect(BVR_REG_FE_RANGE(BVR_REJ_CH_IIN), BVR_FE_VI_RANGE_RESET, "input I FE_RANGE reset");
+  reg_expect(BVR_REG_FE_CHAN(BVR_REJ_CH_IIN), BVR_FE_IIN_CHAN_RESET, "input I FE_CHAN reset");
   reg_expect(BVR_REG_OPT_CTRL, BVR_OPT_CTRL_RESET, "OPT_CTRL reset");
   reg_expect(BVR_REG_OPT_SETTLE, BVR_OPT_SETTLE_RESET, "OPT_SETTLE reset");
   reg_expect(BVR_REG_PE_CFG, BVR_PE_CFG_RESET, "PE_CFG reset");
@@ -484,6 +484,10 @@ int bvr_sw_build(int rails) {
   if (rails == 1) {
     add(OP_ERROR_READ, BVR_REG_FAULT(1), 0, 0, 0, "FAULT1 in the six-phase build");
     add(OP_ERROR_READ, BVR_REG_RAIL(1, BVR_RREG_VSET), 0, 0, 0, "rail-1 VSET in the six-phase build");
+    add(OP_ERROR_READ, BVR_REG_FE_RANGE(BVR_REJ_CH_ERR(1)), 0, 0, 0,
+        "channel-1 FE_RANGE in the six-phase build");
+    add(OP_ERROR_WRITE, BVR_REG_FE_CHAN(BVR_REJ_CH_ERR(1)), 0, 0, 0,
+        "channel-1 FE_CHAN in the six-phase build");
   }
 
   /* Protection and front end */
@@ -491,8 +495,10 @@ int bvr_sw_build(int rails) {
   reg_write(BVR_REG_PROT_VOLT, BVR_FIELD_SET(BVR_VOLT_OV_THR, 40u) |
                                    BVR_FIELD_SET(BVR_VOLT_UV_THR, (uint8_t)-40) |
                                    BVR_FIELD_SET(BVR_VOLT_UV_COUNT, 10u));
-  reg_write(BVR_REG_FE_IIN_CFG, BVR_FE_MEDIAN | BVR_FIELD_SET(BVR_FE_STUCK, 80u) |
-                                    BVR_FIELD_SET(BVR_FE_STALE, 64u));
+  reg_write(BVR_REG_FE_CHAN(BVR_REJ_CH_IIN), BVR_FE_MEDIAN | BVR_FIELD_SET(BVR_FE_STUCK, 80u) |
+                                                BVR_FIELD_SET(BVR_FE_STALE, 64u));
+  reg_write(BVR_REG_FE_RANGE(BVR_REJ_CH_IPH(3)), BVR_FIELD_SET(BVR_FE_IPH_MIN, (uint16_t)-300) |
+                                                   BVR_FIELD_SET(BVR_FE_IPH_MAX, 300u));
   if (rails == 2) irq_enable |= BVR_IRQ_FAULT1;
   reg_write(BVR_REG_IRQ_ENABLE, irq_enable);
 
@@ -543,8 +549,12 @@ int bvr_sw_build(int rails) {
   reg_expect_field(BVR_REG_PROT_OC, 380u, BVR_OC_LIMIT_MASK, "OC_LIMIT");
   reg_expect_field(BVR_REG_PROT_VOLT, BVR_FIELD_SET(BVR_VOLT_UV_THR, 0xD8u), BVR_VOLT_UV_THR_MASK,
                    "UV_THR");
-  reg_expect_field(BVR_REG_FE_IIN_CFG, BVR_FIELD_SET(BVR_FE_STUCK, 80u), BVR_FE_STUCK_MASK,
-                   "IIN stuck threshold");
+  reg_expect_field(BVR_REG_FE_CHAN(BVR_REJ_CH_IIN), BVR_FIELD_SET(BVR_FE_STUCK, 80u),
+                   BVR_FE_STUCK_MASK, "input I stuck threshold");
+  reg_expect(BVR_REG_FE_RANGE(BVR_REJ_CH_IPH(3)), BVR_FIELD_SET(BVR_FE_IPH_MIN, 0x2D4u) |
+                                                     BVR_FIELD_SET(BVR_FE_IPH_MAX, 300u),
+             "phase 3 range");
+  reg_expect(BVR_REG_FE_RANGE(BVR_REJ_CH_IPH(2)), BVR_FE_IPH_RANGE_RESET, "phase 2 range");
   reg_expect_field(BVR_REG_OPT_CTRL, BVR_OPT_EN, BVR_OPT_EN, "OPT_EN");
   for (int rail = 0; rail < rails; rail++) {
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_VSET), vset_word(rail), "VSET");
