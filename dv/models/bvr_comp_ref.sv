@@ -77,10 +77,12 @@ module bvr_comp_ref #(
   // boundary, as seen by software.
   logic [31:0] clamp_shadow;
   logic [31:0] clamp_live;
-  logic [31:0] range_shadow;
-  logic [31:0] range_live;
-  logic [31:0] cfg_shadow;
-  logic [31:0] cfg_live;
+  logic [31:0] range_shadow[2];
+  logic [31:0] range_live[2];
+  logic [31:0] cfg_shadow[2];
+  logic [31:0] cfg_live[2];
+  logic [31:0] soft_shadow;
+  logic [31:0] soft_live;
   logic [31:0] bank_reg     [2][4];
   bank_t       live_bank    [2];
   int          commit_state [2];
@@ -252,9 +254,9 @@ module bvr_comp_ref #(
     bit     reject;
     sample_t s;
 
-    lo     = longint'($signed(range_live[7:0]));
-    hi     = longint'($signed(range_live[15:8]));
-    stuck  = int'(cfg_live[15:8]);
+    lo     = longint'($signed(range_live[rail][7:0]));
+    hi     = longint'($signed(range_live[rail][23:16]));
+    stuck  = int'(cfg_live[rail][15:8]);
     reject = stale;
     if (!stale) begin
       raw_run[rail]  = (raw == raw_last[rail]) ? raw_run[rail] + 1 : 1;
@@ -265,7 +267,7 @@ module bvr_comp_ref #(
 
     if (reject) begin
       code = last_good[rail];
-    end else if (cfg_live[0]) begin
+    end else if (cfg_live[rail][0]) begin
       longint a;
       longint b;
       longint c;
@@ -286,7 +288,7 @@ module bvr_comp_ref #(
     // not be taken, so it is dropped quietly if no update follows it.
     // The error is shifted right by SOFT_SHIFT while the rail is not regulating
     s.err      = code * k_of(rail, nact);
-    if (reduced) s.err = s.err >>> cfg_live[26:24];
+    if (reduced) s.err = s.err >>> soft_live[26:24];
     s.in_cycle = cycle_q;
     s.at_edge  = !running_q[rail] || (cycle_q - run_since[rail] < EdgeSlack);
     pending[rail].push_back(s);
@@ -309,10 +311,12 @@ module bvr_comp_ref #(
       bank_switches = 0;
       clamp_shadow  = {2'b00, BVR_RST_UMAX, 2'b00, BVR_RST_UMIN};
       clamp_live    = clamp_shadow;
-      range_shadow  = {16'h0000, BVR_RST_ERR_MAX, BVR_RST_ERR_MIN};
+      range_shadow  = '{2{BVR_RESET_FE_ERR_RANGE}};
       range_live    = range_shadow;
-      cfg_shadow    = {5'd0, BVR_RST_SOFT_SHIFT, BVR_RST_STALE, 16'h0000};
+      cfg_shadow    = '{2{BVR_RESET_FE_ERR_CHAN}};
       cfg_live      = cfg_shadow;
+      soft_shadow   = BVR_RESET_FE_ERR_CFG;
+      soft_live     = soft_shadow;
       for (int r = 0; r < 2; r++) begin
         live_bank[r]     = reset_bank();
         hyps[r].delete();
@@ -341,6 +345,7 @@ module bvr_comp_ref #(
         clamp_live = clamp_shadow;
         range_live = range_shadow;
         cfg_live   = cfg_shadow;
+        soft_live  = soft_shadow;
         for (int r = 0; r < RAILS; r++)
           if (commit_state[r] == 1) begin
             commit_state[r]  = 2;
@@ -352,10 +357,14 @@ module bvr_comp_ref #(
       if (bvr_psel_i && bvr_penable_i && bvr_pready_o && bvr_pwrite_i && !bvr_pslverr_o) begin
         if (bvr_paddr_i == BVR_REG_COMP_CLAMP)
           clamp_shadow = merge(clamp_shadow, bvr_pwdata_i, bvr_pstrb_i);
-        if (bvr_paddr_i == BVR_REG_FE_ERR_RANGE)
-          range_shadow = merge(range_shadow, bvr_pwdata_i, bvr_pstrb_i);
         if (bvr_paddr_i == BVR_REG_FE_ERR_CFG)
-          cfg_shadow = merge(cfg_shadow, bvr_pwdata_i, bvr_pstrb_i);
+          soft_shadow = merge(soft_shadow, bvr_pwdata_i, bvr_pstrb_i);
+        for (int r = 0; r < RAILS; r++) begin
+          if (bvr_paddr_i == BVR_REG_FE_RANGE + 12'(4 * r))
+            range_shadow[r] = merge(range_shadow[r], bvr_pwdata_i, bvr_pstrb_i);
+          if (bvr_paddr_i == BVR_REG_FE_CHAN + 12'(4 * r))
+            cfg_shadow[r] = merge(cfg_shadow[r], bvr_pwdata_i, bvr_pstrb_i);
+        end
         if (bvr_paddr_i == BVR_REG_COMMIT && bvr_pstrb_i[0])
           for (int r = 0; r < RAILS; r++)
             if (bvr_pwdata_i[r] && commit_state[r] == 0) commit_state[r] = 1;
@@ -395,7 +404,7 @@ module bvr_comp_ref #(
         end
 
         // Error channel requests, results and stale timeouts
-        if (req_open[r] && (bvr_err_req_o[r] || cycle_q - req_cycle[r] > longint'(cfg_live[23:16]))) begin
+        if (req_open[r] && (bvr_err_req_o[r] || cycle_q - req_cycle[r] > longint'(cfg_live[r][23:16]))) begin
           req_open[r] = 1'b0;
           front_end(r, 1'b1, 0, nact, state != StateRegulate);
         end

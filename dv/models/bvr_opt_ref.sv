@@ -839,8 +839,8 @@ module bvr_opt_ref #(
     band_shadow          = {24'd0, BVR_RST_ERR_BAND};
     fe_range_shadow[0]   = BVR_RESET_FE_VI_RANGE;
     fe_range_shadow[1]   = BVR_RESET_FE_VI_RANGE;
-    fe_cfg_shadow[0]     = BVR_RESET_FE_VIN_CFG;
-    fe_cfg_shadow[1]     = BVR_RESET_FE_IIN_CFG;
+    fe_cfg_shadow[0]     = BVR_RESET_FE_VIN_CHAN;
+    fe_cfg_shadow[1]     = BVR_RESET_FE_IIN_CHAN;
     opt_ctrl_live        = opt_ctrl_shadow;
     pe_cfg_live          = pe_cfg_shadow;
     pe_limits_live       = pe_limits_shadow;
@@ -916,10 +916,10 @@ module bvr_opt_ref #(
     if (addr == BVR_REG_DT_CFG) dt_cfg_shadow = merge(dt_cfg_shadow, bvr_pwdata_i, bvr_pstrb_i);
     if (addr == BVR_REG_RAIL_BASE + BVR_RREG_ERR_BAND)
       band_shadow = merge(band_shadow, bvr_pwdata_i, bvr_pstrb_i);
-    if (addr == BVR_REG_FE_VIN_RANGE) fe_range_shadow[0] = merge(fe_range_shadow[0], bvr_pwdata_i, bvr_pstrb_i);
-    if (addr == BVR_REG_FE_IIN_RANGE) fe_range_shadow[1] = merge(fe_range_shadow[1], bvr_pwdata_i, bvr_pstrb_i);
-    if (addr == BVR_REG_FE_VIN_CFG) fe_cfg_shadow[0] = merge(fe_cfg_shadow[0], bvr_pwdata_i, bvr_pstrb_i);
-    if (addr == BVR_REG_FE_IIN_CFG) fe_cfg_shadow[1] = merge(fe_cfg_shadow[1], bvr_pwdata_i, bvr_pstrb_i);
+    if (addr == BVR_REG_FE_RANGE + 12'd32) fe_range_shadow[0] = merge(fe_range_shadow[0], bvr_pwdata_i, bvr_pstrb_i);
+    if (addr == BVR_REG_FE_RANGE + 12'd36) fe_range_shadow[1] = merge(fe_range_shadow[1], bvr_pwdata_i, bvr_pstrb_i);
+    if (addr == BVR_REG_FE_CHAN + 12'd32) fe_cfg_shadow[0] = merge(fe_cfg_shadow[0], bvr_pwdata_i, bvr_pstrb_i);
+    if (addr == BVR_REG_FE_CHAN + 12'd36) fe_cfg_shadow[1] = merge(fe_cfg_shadow[1], bvr_pwdata_i, bvr_pstrb_i);
     if (addr == BVR_REG_PE_VAR_INIT) begin
       var_init_shadow = merge(var_init_shadow, bvr_pwdata_i, bvr_pstrb_i);
       var_reload      = 1'b1;

@@ -50,15 +50,15 @@ task automatic dist_read_config();
   dist_err_band = int'(data[7:0]);
   apb_read(BVR_REG_DT_CFG, data);
   dist_backoff = int'(data[7:0]);
-  apb_read(BVR_REG_FE_IIN_RANGE, data);
+  apb_read(BVR_REG_FE_RANGE + 12'd36, data);
   dist_iin_min = int'(data[11:0]);
   dist_iin_max = int'(data[27:16]);
-  apb_read(BVR_REG_FE_IIN_CFG, data);
+  apb_read(BVR_REG_FE_CHAN + 12'd36, data);
   dist_iin_stuck = int'(data[15:8]);
-  apb_read(BVR_REG_FE_VIN_RANGE, data);
+  apb_read(BVR_REG_FE_RANGE + 12'd32, data);
   dist_vin_min = int'(data[11:0]);
   dist_vin_max = int'(data[27:16]);
-  apb_read(BVR_REG_FE_VIN_CFG, data);
+  apb_read(BVR_REG_FE_CHAN + 12'd32, data);
   dist_vin_stuck = int'(data[15:8]);
 endtask
 
@@ -725,8 +725,8 @@ endtask
 // Full-scale codes lie outside the sensor's range, so the range check rejects
 // them and they count toward the window's reject limit.
 task automatic dist_range_limit();
-  apb_write(BVR_REG_FE_IIN_RANGE, {4'd0, 12'(DIST_RANGE_MAX), 4'd0, 12'd0});
-  apb_write(BVR_REG_FE_VIN_RANGE, {4'd0, 12'(DIST_RANGE_MAX), 4'd0, 12'd0});
+  apb_write(BVR_REG_FE_RANGE + 12'd36, {4'd0, 12'(DIST_RANGE_MAX), 4'd0, 12'd0});
+  apb_write(BVR_REG_FE_RANGE + 12'd32, {4'd0, 12'(DIST_RANGE_MAX), 4'd0, 12'd0});
 endtask
 
 task automatic dist_set_edges(int lh[6], int hl[6], int floor_lh[6], int floor_hl[6]);

@@ -1214,15 +1214,20 @@ task automatic test_reg_reset();
   prot_expect_reg(BVR_REG_PROT_VOLT, 32'h0008_CE32, "PROT_VOLT");
   prot_expect_reg(BVR_REG_SHARE, 32'h0100_0016, "SHARE");
   prot_expect_reg(BVR_REG_DT_CFG, 32'h0000_0008, "DT_CFG");
-  prot_expect_reg(BVR_REG_FE_ERR_RANGE, 32'h0000_7F80, "FE_ERR_RANGE");
-  prot_expect_reg(BVR_REG_FE_ERR_CFG, 32'h0340_0000, "FE_ERR_CFG");
+  prot_expect_reg(BVR_REG_FE_ERR_CFG, 32'h0300_0000, "FE_ERR_CFG");
   prot_expect_reg(BVR_REG_FE_ERR_FROZEN, 32'h0000_0100, "FE_ERR_FROZEN");
-  prot_expect_reg(BVR_REG_FE_IPH_RANGE, 32'h01FF_0200, "FE_IPH_RANGE");
-  prot_expect_reg(BVR_REG_FE_IPH_CFG, 32'h0040_4001, "FE_IPH_CFG");
-  prot_expect_reg(BVR_REG_FE_VIN_RANGE, 32'h0FFF_0000, "FE_VIN_RANGE");
-  prot_expect_reg(BVR_REG_FE_VIN_CFG, 32'h0040_0001, "FE_VIN_CFG");
-  prot_expect_reg(BVR_REG_FE_IIN_RANGE, 32'h0FFF_0000, "FE_IIN_RANGE");
-  prot_expect_reg(BVR_REG_FE_IIN_CFG, 32'h0040_4001, "FE_IIN_CFG");
+  for (int c = 0; c < RAILS; c++) begin
+    prot_expect_reg(BVR_REG_FE_RANGE + 12'(4 * c), 32'h007F_0080, "error FE_RANGE");
+    prot_expect_reg(BVR_REG_FE_CHAN + 12'(4 * c), 32'h0040_0000, "error FE_CHAN");
+  end
+  for (int c = 2; c < 8; c++) begin
+    prot_expect_reg(BVR_REG_FE_RANGE + 12'(4 * c), 32'h01FF_0200, "phase FE_RANGE");
+    prot_expect_reg(BVR_REG_FE_CHAN + 12'(4 * c), 32'h0040_4001, "phase FE_CHAN");
+  end
+  prot_expect_reg(BVR_REG_FE_RANGE + 12'd32, 32'h0FFF_0000, "input V FE_RANGE");
+  prot_expect_reg(BVR_REG_FE_CHAN + 12'd32, 32'h0040_0001, "input V FE_CHAN");
+  prot_expect_reg(BVR_REG_FE_RANGE + 12'd36, 32'h0FFF_0000, "input I FE_RANGE");
+  prot_expect_reg(BVR_REG_FE_CHAN + 12'd36, 32'h0040_4001, "input I FE_CHAN");
   prot_expect_reg(BVR_REG_OPT_CTRL, 32'h4010_0400, "OPT_CTRL");
   prot_expect_reg(BVR_REG_OPT_SETTLE, 32'h0000_0100, "OPT_SETTLE");
   prot_expect_reg(BVR_REG_PE_CFG, 32'h3004_0807, "PE_CFG");
@@ -1311,7 +1316,7 @@ task automatic test_reg_errors();
   end
 
   // Neighbours of the rejected writes are unchanged
-  prot_expect_reg(BVR_REG_FE_IIN_CFG, 32'h0040_4001, "FE_IIN_CFG after rejected writes");
+  prot_expect_reg(BVR_REG_FE_CHAN + 12'd36, 32'h0040_4001, "input I FE_CHAN after rejected writes");
   prot_expect_reg(BVR_REG_DT_CMD, 32'h0000_CDCD, "DT_CMD 0 after rejected writes");
   prot_expect_reg(BVR_REG_FLOOR + 12'd20, 32'h0, "FLOOR 5 after rejected writes");
   prot_expect_reg(rail_reg(0, BVR_RREG_BAND_THR2H), 32'h0014_0258, "BAND_THR2H after rejected writes");
@@ -1372,7 +1377,7 @@ task automatic test_reg_irq();
   tb_check(bvr_irq_o === 1'b0, "IRQ high after reset");
 
   // Every input-voltage sample out of range
-  apb_write(BVR_REG_FE_VIN_RANGE, 32'h0000_0FFF);
+  apb_write(BVR_REG_FE_RANGE + 12'd32, 32'h0000_0FFF);
   wait_periods(4);
   apb_read(BVR_REG_IRQ_STATUS, data);
   tb_check(data[4] === 1'b1, $sformatf("IRQ_STATUS.REJECT not set, reads 0x%02h", data));
@@ -1389,7 +1394,7 @@ task automatic test_reg_irq();
   tb_check(bvr_irq_o === 1'b0, "IRQ high after masking REJECT");
 
   // Clear only once the cause has gone
-  apb_write(BVR_REG_FE_VIN_RANGE, 32'h0FFF_0000);
+  apb_write(BVR_REG_FE_RANGE + 12'd32, 32'h0FFF_0000);
   wait_periods(3);
   apb_write(BVR_REG_IRQ_STATUS, 32'h0F);
   apb_read(BVR_REG_IRQ_STATUS, data);
