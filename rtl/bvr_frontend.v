@@ -28,7 +28,7 @@ module bvr_frontend #(
     input wire [RAILS*2-1:0] bvr_seq_state_i,
     input wire               bvr_pe_win_start_i,
 
-    // Configuration, 12-bit range fields and 8-bit run and timeout fields per channel
+    // Per-channel configuration
     input wire [  2:0] bvr_regs_err_soft_shift_i,
     input wire [119:0] bvr_regs_fe_min_i,
     input wire [119:0] bvr_regs_fe_max_i,

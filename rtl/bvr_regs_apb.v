@@ -174,25 +174,25 @@ module bvr_regs_apb #(
   // ===========================================================================
   // Address decode and read mux
   // ===========================================================================
-  reg     [   GLOBALS-1:0] hit_global;
+  reg     [    GLOBALS-1:0] hit_global;
   reg     [FE_CHANNELS-1:0] hit_fe_range;
   reg     [FE_CHANNELS-1:0] hit_fe_chan;
-  reg     [BVR_PHASES-1:0] hit_dt_cmd;
-  reg     [BVR_PHASES-1:0] hit_floor;
-  reg     [     RAILS-1:0] hit_fault;
-  reg                      hit_irq_status;
-  reg                      hit_irq_enable;
-  reg                      hit_commit;
-  reg                      hit_cnt_clear;
-  reg                      hit_learn_sel;
-  reg                      hit_learn;
-  reg                      hit_read_only;
-  reg     [          31:0] read_word;
+  reg     [ BVR_PHASES-1:0] hit_dt_cmd;
+  reg     [ BVR_PHASES-1:0] hit_floor;
+  reg     [      RAILS-1:0] hit_fault;
+  reg                       hit_irq_status;
+  reg                       hit_irq_enable;
+  reg                       hit_commit;
+  reg                       hit_cnt_clear;
+  reg                       hit_learn_sel;
+  reg                       hit_learn;
+  reg                       hit_read_only;
+  reg     [           31:0] read_word;
 
-  wire    [    WSEL_W-1:0] hit_write;
-  wire                     mapped;
-  integer                  i;
-  integer                  r;
+  wire    [     WSEL_W-1:0] hit_write;
+  wire                      mapped;
+  integer                   i;
+  integer                   r;
 
   always @* begin
     hit_global     = {GLOBALS{1'b0}};

@@ -11,9 +11,9 @@ module bvr_regs_cfg #(
     input wire rst_n,
 
     // Write side
-    input wire [       31:0] pwdata_i,
-    input wire [       31:0] strobe_mask_i,
-    input wire               write_i,
+    input wire [           31:0] pwdata_i,
+    input wire [           31:0] strobe_mask_i,
+    input wire                   write_i,
     input wire [    GLOBALS-1:0] wsel_global_i,
     input wire [FE_CHANNELS-1:0] wsel_fe_range_i,
     input wire [FE_CHANNELS-1:0] wsel_fe_chan_i,

@@ -72,9 +72,10 @@ boundary, and reads return the written value.
 |---|---|---|
 | Identification, control, status | 0x000-0x024 | ID, BUILD, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, FAULT0/1, COMMIT, CNT_CLEAR |
 | Loop and protection | 0x028-0x03C | PWM_CFG, COMP_CLAMP, PROT_OC, PROT_VOLT, SHARE, DT_CFG |
-| Front end | 0x040-0x060 | FE_ERR, FE_IPH, FE_VIN, FE_IIN range and configuration, FE_ERR_FROZEN |
+| Front end | 0x044-0x048 | FE_ERR_CFG, FE_ERR_FROZEN |
 | Optimizer and estimator | 0x080-0x0B8 | OPT_CTRL, OPT_SETTLE, PE_CFG, PE_VAR_INIT, PE_LIMITS, LEARN_SEL, LEARN, OPT_STATUS, OPT_DECISIONS, PE_DP, PE_Z, PE_VAR_LO/HI, PE_STATUS, PHASE_STATE |
 | Rail r | 0x100 + 0x40r, +0x00-0x2C | VSET, SHED, SHED_THR, ERR_BAND, COEF01/23/45, COEF_SHIFT, BAND_THR01/2H, DUTY, IRAIL |
+| Front-end channel c | 0x180 + 4c, 0x1C0 + 4c | FE_RANGE, FE_CHAN for channels 0 to 9, numbered as REJ_CNT |
 | Dead times per phase | 0x200-0x25C | DT_LIVE, DT_CMD, FLOOR |
 | Dead-time table | 0x260-0x27C | DT_TABLE (rail, band) |
 | Counters | 0x300-0x348 | REJ_CNT x10, OC_CNT, SHOOT_CNT x6 |
@@ -290,9 +291,6 @@ so that `make test` reports them without failing. Each line gives the reason.
 - The soft-start preset takes DT_LH off the duty, which suits the light-load
   start of a charged output. A start into a heavy load begins up to DT_LH
   ticks low, and no test covers it.
-- The stuck and stale settings exist once per channel type (error, phase
-  current, input voltage, input current) rather than once per channel.
-  `CNT_CLEAR` does not clear `OPT_DECISIONS`.
 - Register races with a test: write-one-to-clear meeting an event, counter
   clear meeting a count, floor write meeting a shoot-through raise, and a
   write in mid-period, at the top level, and commit races at unit level.
