@@ -283,7 +283,7 @@ module regs_harness #(
     endcase
   endfunction
 
-  // Front-end channels: 0 and 1 error, 2 to 7 phase current, 8 input V, 9 input I
+  // Front-end channel words by channel type
   function automatic logic [31:0] fe_range_spec(int channel, bit want_mask);
     if (channel < 2) return want_mask ? 32'h00FF_00FF : 32'h007F_0080;
     if (channel < 8) return want_mask ? 32'h03FF_03FF : 32'h01FF_0200;
@@ -1196,9 +1196,9 @@ module regs_harness #(
 
 `include "regs_header.svh"
 
-  // Each channel's FE_RANGE and FE_CHAN in turn: the write shows in its own
-  // shadow only, goes live at the boundary, and leaves every other channel at
-  // the value the model holds. Channel 1 answers PSLVERR in the six-phase build.
+  // FE_RANGE and FE_CHAN of each channel in turn. A write shows in its own
+  // shadow only, goes live at the boundary and leaves every other channel as
+  // the model holds it. Channel 1 answers PSLVERR in the six-phase build.
   task automatic test_fe_channels();
     /*verilator no_inline_task*/
     logic [31:0] rdata;
