@@ -65,6 +65,7 @@ module bvr_opt_ref #(
   localparam longint VerdictDelay = 43;
   localparam longint CloseLag     = 100;
   localparam longint ReadbackWait = 4000;
+  localparam longint StatusLag    = 320;
   localparam int     ReportLimit  = 20;
   localparam logic [11:0] LhEdges = 12'b0101_0101_0101;
   localparam logic [11:0] HlEdges = 12'b1010_1010_1010;
@@ -112,7 +113,11 @@ module bvr_opt_ref #(
   int     edges_checked;
   bit     busy;
   bit     converged;
+  bit     trim_settled;
   bit     in_trim;
+  int     status_checked;
+  int     converged_decision;
+  longint converged_cycle;
 
   // Group decided, for the bound checker
   bit        chk_decided;
@@ -365,11 +370,12 @@ module bvr_opt_ref #(
 
   function automatic void restart_groups();
     for (int g = 0; g < Edges + 2; g++) fresh_group(g);
-    in_trim    = 1'b0;
-    next_hl    = 1'b1;
-    trim_next  = 0;
-    converged  = 1'b0;
-    retry_open = 1'b0;
+    in_trim      = 1'b0;
+    next_hl      = 1'b1;
+    trim_next    = 0;
+    converged    = 1'b0;
+    trim_settled = 1'b0;
+    retry_open   = 1'b0;
   endfunction
 
   // Members and B setting of a group code from the live values
@@ -422,11 +428,35 @@ module bvr_opt_ref #(
     end
   endfunction
 
+  // Converged holds from the move to trim until the group state is reset
   function automatic void update_converged();
     bit [11:0] active;
-    active    = switching_edges();
-    converged = in_trim && active != '0;
-    for (int e = 0; e < Edges; e++) if (active[e] && !groups[2+e].conv) converged = 1'b0;
+    active       = switching_edges();
+    trim_settled = in_trim && active != '0;
+    for (int e = 0; e < Edges; e++) if (active[e] && !groups[2+e].conv) trim_settled = 1'b0;
+    if (in_trim && !converged) begin
+      converged_decision = decision_cnt;
+      converged_cycle    = cycle_q;
+    end
+    converged = in_trim;
+  endfunction
+
+  // The status register may trail a decision by a few cycles, so a read is
+  // compared only once a period has passed since the last verdict.
+  function automatic bit status_steady();
+    return !verdict_open && (verdict_at < 0 || cycle_q > verdict_at + StatusLag);
+  endfunction
+
+  function automatic void status_snoop();
+    if (!(bvr_psel_i && bvr_penable_i && bvr_pready_o && !bvr_pwrite_i && !bvr_pslverr_o)) return;
+    if (bvr_paddr_i != BVR_REG_OPT_STATUS || !status_steady()) return;
+    status_checked++;
+    if (bvr_prdata_o[BVR_OPT_CONVERGED_LSB] != converged)
+      mismatch($sformatf("OPT_STATUS CONVERGED %0d, expected %0d after %0d decisions",
+                         bvr_prdata_o[BVR_OPT_CONVERGED_LSB], converged, decision_cnt));
+    if (bvr_prdata_o[BVR_OPT_TRIM_SETTLED_LSB] != trim_settled)
+      mismatch($sformatf("OPT_STATUS TRIM_SETTLED %0d, expected %0d after %0d decisions",
+                         bvr_prdata_o[BVR_OPT_TRIM_SETTLED_LSB], trim_settled, decision_cnt));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -828,6 +858,10 @@ module bvr_opt_ref #(
     trim_adopt_cnt       = 0;
     edges_checked        = 0;
     busy                 = 1'b0;
+    status_checked       = 0;
+    converged_decision   = -1;
+    converged_cycle      = -1;
+    verdict_at           = -1;
     ref_decided          = 1'b0;
     ref_flagged          = 1'b0;
     ref_members          = '0;
@@ -1056,6 +1090,9 @@ module bvr_opt_ref #(
         process_verdict(verdict_end, verdict_code, 1'b0, 1'b0);
       end
       busy = verdict_open;
+
+      // Status reads against the model
+      status_snoop();
     end
 
     // Checker inputs change only on the clock edge

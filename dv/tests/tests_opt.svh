@@ -55,22 +55,116 @@ function automatic bit opt_ref_on();
 `endif
 endfunction
 
+// -----------------------------------------------------------------------------
+// Status polling
+// -----------------------------------------------------------------------------
+longint opt_enabled_at;
+longint opt_converged_at;
+longint opt_settled_at;
+int     opt_settled_polls;
+int     opt_hold_polls;
+int     opt_converged_decisions;
+bit     opt_poll_on;
+
+task automatic opt_status_clear(longint enabled_at);
+  opt_enabled_at          = enabled_at;
+  opt_converged_at        = -1;
+  opt_settled_at          = -1;
+  opt_settled_polls       = 0;
+  opt_hold_polls          = 0;
+  opt_converged_decisions = -1;
+endtask
+
+// The load, the rail state and OPT_EN stay fixed in these tests, so nothing
+// resets the group state and CONVERGED must hold once it has been read set.
+task automatic opt_poll_status(string name, bit in_hold);
+  logic [31:0] status;
+  logic [31:0] decisions;
+  bit          converged;
+  bit          settled;
+
+  apb_read(BVR_REG_OPT_STATUS, status);
+  converged = status[BVR_OPT_CONVERGED_LSB];
+  settled   = status[BVR_OPT_TRIM_SETTLED_LSB];
+  tb_check(converged || !settled, $sformatf("%s: OPT_STATUS 0x%08h, TRIM_SETTLED without CONVERGED",
+                                            name, status));
+  if (opt_converged_at >= 0)
+    tb_check(converged, $sformatf("%s: CONVERGED dropped %.1f ms after OPT_EN", name,
+                                  1.0e3 * real'(cycle_count - opt_enabled_at) / CYCLES_PER_S));
+  if (converged && opt_converged_at < 0) begin
+    opt_converged_at = cycle_count;
+    apb_read(BVR_REG_OPT_DECISIONS, decisions);
+    opt_converged_decisions = int'(decisions[15:0]);
+  end
+  if (settled && opt_settled_at < 0) opt_settled_at = cycle_count;
+  if (in_hold) begin
+    opt_hold_polls++;
+    if (settled) opt_settled_polls++;
+  end
+endtask
+
 // Waits for the rail's converged bit or the time limit. Returns the cycles
 // from OPT_EN to the first converged reading, or -1.
-task automatic opt_wait_converged(longint enabled_at, real limit_s, output longint conv_cycles);
-  logic [31:0] data;
-  longint      limit;
+task automatic opt_wait_converged(string name, longint enabled_at, real limit_s,
+                                  output longint conv_cycles);
+  longint limit;
   limit       = enabled_at + longint'(limit_s * CYCLES_PER_S);
   conv_cycles = -1;
+  opt_status_clear(enabled_at);
   while (cycle_count < limit) begin
     wait_periods(OPT_POLL_PERIODS);
-    apb_read(BVR_REG_OPT_STATUS, data);
-    if (data[BVR_OPT_CONVERGED_LSB]) begin
-      conv_cycles = cycle_count - enabled_at;
+    opt_poll_status(name, 1'b0);
+    if (opt_converged_at >= 0) begin
+      conv_cycles = opt_converged_at - enabled_at;
       return;
     end
   end
 endtask
+
+task automatic opt_poll_start(string name);
+  opt_poll_on = 1'b1;
+  fork
+    while (opt_poll_on) begin
+      wait_periods(OPT_POLL_PERIODS);
+      if (opt_poll_on) opt_poll_status(name, 1'b1);
+    end
+  join_none
+endtask
+
+// -----------------------------------------------------------------------------
+// Hold measurement
+// -----------------------------------------------------------------------------
+int  opt_best_dt   [12];
+int  opt_hold_dt   [12];
+real opt_edge_cost [12];
+
+function automatic int opt_seen_dt(int edge_index);
+  int phase;
+  phase = edge_index / 2;
+  return (edge_index % 2 != 0) ? u_plant.dt_hl_seen[phase] : u_plant.dt_lh_seen[phase];
+endfunction
+
+// Loss of one edge at its seen value over the same edge at its grid best (W).
+// The loss model is separable per edge, so the other edge cancels.
+function automatic real opt_edge_excess(int edge_index, real amps);
+  int  phase;
+  int  lh;
+  int  hl;
+  real seen;
+  real best;
+  phase = edge_index / 2;
+  lh    = u_plant.dt_lh_seen[phase];
+  hl    = u_plant.dt_hl_seen[phase];
+  if (lh < 0 || hl < 0) return 0.0;
+  seen = u_plant.phase_dt_power(phase, lh, hl, amps / 6.0, u_plant.vin, u_plant.vout[0]);
+  if (edge_index % 2 != 0)
+    best = u_plant.phase_dt_power(phase, lh, opt_best_dt[edge_index], amps / 6.0, u_plant.vin,
+                                  u_plant.vout[0]);
+  else
+    best = u_plant.phase_dt_power(phase, opt_best_dt[edge_index], hl, amps / 6.0, u_plant.vin,
+                                  u_plant.vout[0]);
+  return seen - best;
+endfunction
 
 // Average input power and dead-time loss over a hold, one plant block at a time
 task automatic opt_measure(real amps, real hold_s, output real pin_avg, output real pin_min,
@@ -83,24 +177,34 @@ task automatic opt_measure(real amps, real hold_s, output real pin_avg, output r
   blocks   = longint'(hold_s * CYCLES_PER_S) / longint'(BVR_PERIOD_CYCLES);
   pin_sum  = 0.0;
   loss_sum = 0.0;
+  for (int e = 0; e < 12; e++) begin
+    opt_best_dt[e]   = u_plant.dt_best(e / 2, e % 2 != 0, amps, 6);
+    opt_hold_dt[e]   = opt_seen_dt(e);
+    opt_edge_cost[e] = 0.0;
+  end
+
   for (longint b = 0; b < blocks; b++) begin
     wait_cycles(BVR_PERIOD_CYCLES);
     pin_sum  += u_plant.pin;
     loss_sum += u_plant.dt_loss_seen(0, amps, 6);
+    for (int e = 0; e < 12; e++) opt_edge_cost[e] += opt_edge_excess(e, amps);
   end
+
   loss_min   = u_plant.dt_loss_min(0, amps, 6);
   pin_avg    = pin_sum / real'(blocks);
   pin_min    = pin_avg - loss_sum / real'(blocks) + loss_min;
   excess_pct = 100.0 * (pin_avg - pin_min) / pin_min;
+  for (int e = 0; e < 12; e++) opt_edge_cost[e] = 100.0 * opt_edge_cost[e] / real'(blocks) / pin_min;
 endtask
 
+// Costs are averaged over the hold, in percent of the grid minimum
 task automatic opt_show_dead_times(string name, real amps);
   for (int p = 0; p < 6; p++)
-    $display("%s: phase %0d DT_LH %0d (best %0d), DT_HL %0d (best %0d), floors %0d/%0d, shoot-through %0d",
-             name, p, u_plant.dt_lh_seen[p], u_plant.dt_best(p, 1'b0, amps, 6),
-             u_plant.dt_hl_seen[p], u_plant.dt_best(p, 1'b1, amps, 6),
-             u_dut.bvr_opt_floor_lh[p*8+:8], u_dut.bvr_opt_floor_hl[p*8+:8],
-             u_plant.shoot_events[p]);
+    $display("%s: phase %0d DT_LH %0d (best %0d, hold start %0d, cost %.4f %%), DT_HL %0d (best %0d, hold start %0d, cost %.4f %%), floors %0d/%0d, shoot-through %0d",
+             name, p, u_plant.dt_lh_seen[p], u_plant.dt_best(p, 1'b0, amps, 6), opt_hold_dt[2*p],
+             opt_edge_cost[2*p], u_plant.dt_hl_seen[p], u_plant.dt_best(p, 1'b1, amps, 6),
+             opt_hold_dt[2*p+1], opt_edge_cost[2*p+1], u_dut.bvr_opt_floor_lh[p*8+:8],
+             u_dut.bvr_opt_floor_hl[p*8+:8], u_plant.shoot_events[p]);
 endtask
 
 // Reference model against the registers
@@ -109,14 +213,15 @@ task automatic opt_check_model(string name);
   logic [31:0] decisions;
 `ifndef BVR_NO_CHECKERS
   if (!opt_ref_on()) return;
-  wait (!u_dut.u_opt_ref.busy);
+  while (!u_dut.u_opt_ref.status_steady()) @(posedge clk);
   apb_read(BVR_REG_OPT_STATUS, status);
   apb_read(BVR_REG_OPT_DECISIONS, decisions);
-  $display("%s: model %0d verdicts, %0d decisions, %0d flagged (%0d by a source it does not derive), %0d skipped, %0d back-offs, %0d trim groups taken from the gates, %0d edge periods compared, %0d mismatches (%0d of them verdicts)",
+  $display("%s: model %0d verdicts, %0d decisions, %0d flagged (%0d by a source it does not derive), %0d skipped, %0d back-offs, %0d trim groups taken from the gates, %0d edge periods compared, %0d status reads compared, converged at decision %0d, %0d mismatches (%0d of them verdicts)",
            name, u_dut.u_opt_ref.verdict_cnt, u_dut.u_opt_ref.decision_cnt,
            u_dut.u_opt_ref.flagged_cnt, u_dut.u_opt_ref.undetected_flag_cnt,
            u_dut.u_opt_ref.skip_cnt, u_dut.u_opt_ref.backoff_cnt,
            u_dut.u_opt_ref.trim_adopt_cnt, u_dut.u_opt_ref.edges_checked,
+           u_dut.u_opt_ref.status_checked, u_dut.u_opt_ref.converged_decision,
            u_dut.u_opt_ref.mismatch_cnt, u_dut.u_opt_ref.verdict_mismatch_cnt);
   tb_check(u_dut.u_opt_ref.mismatch_cnt == 0,
            $sformatf("%0d optimizer model mismatches", u_dut.u_opt_ref.mismatch_cnt));
@@ -127,6 +232,13 @@ task automatic opt_check_model(string name);
   tb_check(status[BVR_OPT_CONVERGED_LSB] == u_dut.u_opt_ref.converged,
            $sformatf("OPT_STATUS converged %0d, model %0d", status[BVR_OPT_CONVERGED_LSB],
                      u_dut.u_opt_ref.converged));
+  tb_check(status[BVR_OPT_TRIM_SETTLED_LSB] == u_dut.u_opt_ref.trim_settled,
+           $sformatf("OPT_STATUS trim settled %0d, model %0d", status[BVR_OPT_TRIM_SETTLED_LSB],
+                     u_dut.u_opt_ref.trim_settled));
+  if (opt_converged_decisions >= 0)
+    tb_check(opt_converged_decisions == u_dut.u_opt_ref.converged_decision,
+             $sformatf("OPT_DECISIONS %0d at the first CONVERGED reading, model converged at decision %0d",
+                       opt_converged_decisions, u_dut.u_opt_ref.converged_decision));
 `endif
 endtask
 
@@ -144,6 +256,7 @@ task automatic run_opt_conv(string name, real amps, bit full);
   real         pin_min;
   real         excess_pct;
   real         conv_ms;
+  real         settled_ms;
   real         limit_s;
   int          limit_ms;
 
@@ -161,19 +274,23 @@ task automatic run_opt_conv(string name, real amps, bit full);
 
   if ($value$plusargs("CONV_LIMIT_MS=%d", limit_ms)) limit_s = 1.0e-3 * real'(limit_ms);
   else limit_s = full ? OPT_FULL_S - OPT_HOLD_S : OPT_CONV_LIMIT_S;
-  opt_wait_converged(enabled_at, limit_s, conv_cycles);
+  opt_wait_converged(name, enabled_at, limit_s, conv_cycles);
   conv_ms = (conv_cycles < 0) ? -1.0 : 1.0e3 * real'(conv_cycles) / CYCLES_PER_S;
+  opt_poll_start(name);
   if (full) begin
     hold_from = enabled_at + longint'((OPT_FULL_S - OPT_HOLD_S) * CYCLES_PER_S);
     if (cycle_count < hold_from) wait_cycles(int'(hold_from - cycle_count));
   end
 
   opt_measure(amps, OPT_HOLD_S, pin_avg, pin_min, excess_pct);
+  opt_poll_on = 1'b0;
   apb_read(BVR_REG_OPT_DECISIONS, data);
   opt_show_dead_times(name, amps);
-  $display("RESULT %s: load %.0f A, input power %.4f W, grid minimum %.4f W, excess %.3f %%, converged after %.1f ms, %0d decisions, hold %.0f ms ending %.1f ms after OPT_EN",
+  settled_ms = (opt_settled_at < 0) ? -1.0 : 1.0e3 * real'(opt_settled_at - enabled_at) / CYCLES_PER_S;
+  $display("RESULT %s: load %.0f A, input power %.4f W, grid minimum %.4f W, excess %.3f %%, converged after %.1f ms, %0d decisions, hold %.0f ms ending %.1f ms after OPT_EN, %0d decisions at convergence, trim settled first after %.1f ms, trim settled in %0d of %0d polls after convergence",
            name, amps, pin_avg, pin_min, excess_pct, conv_ms, data[15:0], OPT_HOLD_S * 1.0e3,
-           1.0e3 * real'(cycle_count - enabled_at) / CYCLES_PER_S);
+           1.0e3 * real'(cycle_count - enabled_at) / CYCLES_PER_S, opt_converged_decisions,
+           settled_ms, opt_settled_polls, opt_hold_polls);
 
   tb_check(conv_cycles >= 0, $sformatf("%s: no convergence within %.0f ms", name, limit_s * 1.0e3));
   tb_check(excess_pct < OPT_TARGET_PCT,
