@@ -225,6 +225,18 @@ that follows.
        every trim group converged at once.
      - ``unit-dtopt dtopt_converge``, ``6p opt_conv_20a``,
        ``6p opt_conv_60a``
+   * - DR-27
+     - With convergence taken from common mode, ``6p opt_conv_20a`` at seeds
+       63 and 67 converged the LH group at 189 and 173 ticks (best 11 to 14),
+       0.54% above the grid minimum. The group accepted one 16-tick move,
+       the next 16-tick verdict was inconclusive because the LH loss at
+       20 A is only diode conduction, and that verdict counted as a
+       reversal, so the step halved to 1 and the count ran out.
+     - High
+     - An inconclusive verdict doubles the step until the group's first
+       reversal, not its first accept.
+     - ``6p opt_conv_20a`` at seeds 61, 63, 65 and 67, ``unit-dtopt
+       dtopt_accept_inconclusive``
    * - DR-26
      - A group on a loss that is flat over more than ``MAX_STEP`` (the LH
        edges at light load, where the valley current is negative) gets only
@@ -234,7 +246,7 @@ that follows.
        LH3 was carried from 21 to 85 ticks by one false accept.
      - Medium
      - An inconclusive verdict with the step already at ``MAX_STEP`` is a
-       reversal, like one after the group's first accept or reversal.
+       reversal, like one after the group's first reversal.
      - ``unit-dtopt dtopt_flat_max`` (loss flat over the whole range,
        steps 16, 32, 64, 32, the rail converges at 205 ticks),
        ``unit-dtopt dtopt_double``

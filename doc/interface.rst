@@ -680,19 +680,22 @@ B better, otherwise                           B becomes A
 A better                                      Direction reverses, step halves
                                               (down to 1)
 Inconclusive, before the group's first        Step doubles (up to ``MAX_STEP``)
-accept or reversal, step below ``MAX_STEP``
-Inconclusive, afterwards or at ``MAX_STEP``   Direction reverses, step halves
-                                              (down to 1)
+reversal, step below ``MAX_STEP``
+Inconclusive, after the first reversal or     Direction reverses, step halves
+at ``MAX_STEP``                               (down to 1)
 ============================================  =================================
 
-An inconclusive verdict after the group's first accept or reversal, or with
-the step already at ``MAX_STEP``, is a reversal in every respect, like A
-better. A step that straddles the minimum with equal loss at A and B is
-therefore halved rather than repeated, and a group on a flat loss starts
-counting toward convergence instead of repeating its largest step. A reversal clears
-the group's last accept, so the step doubles only on an accept whose previous
-decision of the group was an accept in the same direction. A clamp skip is not
-a decision and is not a reversal.
+An inconclusive verdict after the group's first reversal, or with the step
+already at ``MAX_STEP``, is a reversal in every respect, like A better. A step
+that straddles the minimum with equal loss at A and B is therefore halved
+rather than repeated, and a group on a flat loss starts counting toward
+convergence instead of repeating its largest step. Before the first reversal
+an inconclusive verdict doubles the step even after accepts, because a small
+step on a shallow loss (the LH edges at 20 A) can fall below the significance
+test while the loss still falls. A reversal clears the group's last accept, so
+the step doubles on an accept only when the group's last accept was in the same
+direction with no reversal since. A clamp skip is not a decision and is not a
+reversal.
 
 Every accepted value is also written to the rail's current band as a learned
 optimum and marked valid. A group is converged after ``CONV_R`` decisions in a

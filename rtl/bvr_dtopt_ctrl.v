@@ -327,13 +327,12 @@ module bvr_dtopt_ctrl #(
       new_moved = 1'b0;
     end else if (verdict_q == VERDICT_B) begin
       if (moved_cur_q) new_step = double_step(step_cur_q, step_limit);
-      new_early = 1'b0;
       new_moved = 1'b1;
       new_run   = {RUN_W{1'b0}};
     end else if (verdict_q == VERDICT_A || !early_cur_q || step_cur_q >= step_limit) begin
-      // Inconclusive after the first accept or reversal, or at the largest
-      // step, is taken as a reversal, or a step straddling the minimum or a
-      // flat loss would repeat one setting unchanged.
+      // Inconclusive after the first reversal, or at the largest step, is
+      // taken as a reversal, or a step straddling the minimum or a flat loss
+      // would repeat one setting unchanged.
       new_step     = (step_cur_q > 8'd1) ? {1'b0, step_cur_q[STEP_W-1:1]} : 8'd1;
       new_down     = ~down_cur_q;
       new_early    = 1'b0;

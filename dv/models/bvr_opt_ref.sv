@@ -492,7 +492,6 @@ module bvr_opt_ref #(
         groups[code].step = (2 * groups[code].step < limit) ? 2 * groups[code].step : limit;
       groups[code].accepted       = 1'b1;
       groups[code].accept_shorter = groups[code].shorter;
-      groups[code].settled        = 1'b1;
       groups[code].run            = 0;
       for (int e = 0; e < Edges; e++) if (cur_members[e]) live[e] = set_b[e];
     end else if (verdict == VerdictA) begin

@@ -589,6 +589,7 @@ module dtopt_harness
       "dtopt_shoot_late":    test_shoot_late();
       "dtopt_flat":          test_flat();
       "dtopt_flat_max":      test_flat_max();
+      "dtopt_accept_inconclusive": test_accept_inconclusive();
       "dtopt_learn":         test_learn();
       "dtopt_rails":         test_rails();
       "dtopt_random":        test_random();

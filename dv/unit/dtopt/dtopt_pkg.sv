@@ -482,7 +482,6 @@ package dtopt_pkg;
       if (decisions < 65535) decisions++;
       if (in.verdict == VERDICT_B) begin
         if (grp.moved) grp.step = min2(2 * grp.step, limit);
-        grp.early = 0;
         grp.moved = 1;
         grp.run   = 0;
         accept_pend = 1;
@@ -496,8 +495,8 @@ package dtopt_pkg;
       end else if (grp.early && grp.step < limit) begin
         grp.step = min2(2 * grp.step, limit);
       end else begin
-        // After the first accept or reversal, or at the largest step,
-        // inconclusive is a reversal
+        // After the first reversal, or at the largest step, inconclusive is
+        // a reversal
         grp.step  = grp.step > 1 ? grp.step / 2 : 1;
         grp.down  = !grp.down;
         grp.early = 0;

@@ -50,6 +50,28 @@ task automatic test_reverse();
 endtask
 
 // ---------------------------------------------------------------------------
+// Inconclusive after an accept doubles until the first reversal
+// ---------------------------------------------------------------------------
+task automatic test_accept_inconclusive();
+  script = '{1, 0, 0, 0, 1, 0, 2, 0, 0};
+  single_rail();
+  enable_optimizer();
+  wait_starts(9);
+  wait_verdicts(1);
+  // HL group: accept at 16, inconclusive doubles, accept doubles, reversal
+  if (start_steps[0] != 16 || start_steps[2] != 16 || start_steps[4] != 32 || start_steps[6] != 64 ||
+      start_steps[8] != 32)
+    fail($sformatf("HL steps %0d %0d %0d %0d %0d", start_steps[0], start_steps[2], start_steps[4],
+                   start_steps[6], start_steps[8]));
+  // LH group: inconclusive at 64 is a reversal, and so is the one after it
+  if (start_steps[1] != 16 || start_steps[3] != 32 || start_steps[5] != 64 || start_steps[7] != 32)
+    fail($sformatf("LH steps %0d %0d %0d %0d", start_steps[1], start_steps[3], start_steps[5],
+                   start_steps[7]));
+  if (live_of(1) != DT_MAX - 16 - 32) fail($sformatf("HL edge after accepts %0d", live_of(1)));
+  if (live_of(0) != DT_MAX) fail($sformatf("LH edge moved to %0d", live_of(0)));
+endtask
+
+// ---------------------------------------------------------------------------
 // A clamped B setting skips the group and reverses it
 // ---------------------------------------------------------------------------
 task automatic test_skip();
