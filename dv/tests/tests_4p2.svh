@@ -9,7 +9,6 @@ localparam int     TWO_RAIL_B_SHIFT   = 1280;
 localparam int     TWO_ADC_LATENCY    = 16;
 localparam int     TWO_DUTY_LATENCY   = 7;
 localparam int     TWO_OPT_SETTLE     = 256;
-localparam int     TWO_HOLD_PERIODS   = 20000;
 localparam real    TWO_STEP_PER_PHASE = 5.0;
 localparam longint TWO_GROUP_PERIODS  = 4 * (256 + 8);
 
@@ -445,38 +444,85 @@ endtask
 // -----------------------------------------------------------------------------
 // Optimizer
 // -----------------------------------------------------------------------------
-int  two_opt_clean;
-int  two_opt_flagged;
-int  two_opt_moves   [2];
-int  two_opt_win_clean;
-int  two_opt_win_flag;
-bit  two_opt_on;
+int     two_opt_clean;
+int     two_opt_flagged;
+int     two_opt_moves      [2];
+int     two_opt_win_clean;
+int     two_opt_win_flag;
+int     two_opt_win_unsourced;
+bit     two_opt_on;
 
-// Clean and flagged groups, windows, and dead-time changes per rail
+// Clean and flagged groups, windows, and dead-time changes per rail. A flagged
+// window counts as unsourced when neither rail showed a flag source in it
+// (shoot-through input, error outside ERR_BAND in REGULATE, state or phase-count
+// change). Sources are taken from 32 cycles before the window opened, because
+// the flag and error inputs reach the estimator a few cycles after the port.
 task automatic two_opt_monitor();
+  localparam longint SOURCE_SLACK = 32;
   logic [47:0] lh_q;
   logic [47:0] hl_q;
+  logic [31:0] data;
   int          rail;
+  int          band       [2];
+  int          error_code;
+  int          nactive_q  [2];
+  logic [1:0]  state_q    [2];
+  longint      opened_at;
+  longint      source_at;
 
-  two_opt_clean     = 0;
-  two_opt_flagged   = 0;
-  two_opt_moves[0]  = 0;
-  two_opt_moves[1]  = 0;
-  two_opt_win_clean = 0;
-  two_opt_win_flag  = 0;
-  lh_q              = u_dut.bvr_opt_dt_lh;
-  hl_q              = u_dut.bvr_opt_dt_hl;
+  two_opt_clean         = 0;
+  two_opt_flagged       = 0;
+  two_opt_moves[0]      = 0;
+  two_opt_moves[1]      = 0;
+  two_opt_win_clean     = 0;
+  two_opt_win_flag      = 0;
+  two_opt_win_unsourced = 0;
+  for (int r = 0; r < RAILS; r++) begin
+    apb_read(rail_reg(r, BVR_RREG_ERR_BAND), data);
+    band[r]      = int'(data[BVR_ERR_BAND_LSB+:8]);
+    nactive_q[r] = two_nactive(r);
+    state_q[r]   = rail_state(r);
+  end
+  lh_q      = u_dut.bvr_opt_dt_lh;
+  hl_q      = u_dut.bvr_opt_dt_hl;
+  opened_at = cycle_count;
+  source_at = -1;
   fork
     while (two_opt_on) begin
       @(posedge clk);
+
+      // Flag sources of either rail
+      if (bvr_shoot_i != 6'd0) source_at = cycle_count;
+      for (int r = 0; r < RAILS; r++) begin
+        if (bvr_err_vld_i[r] && rail_state(r) == BVR_RAIL_REGULATE) begin
+          error_code = int'($signed(bvr_err_data_i[r*8+:8]));
+          if (error_code > band[r] || error_code < -band[r]) source_at = cycle_count;
+        end
+        if (rail_state(r) != state_q[r] || rail_state(r) == BVR_RAIL_SOFT_START ||
+            two_nactive(r) != nactive_q[r])
+          source_at = cycle_count;
+        nactive_q[r] = two_nactive(r);
+        state_q[r]   = rail_state(r);
+      end
+
+      // Groups and windows
       if (u_dut.bvr_pe_verdict_vld) begin
         if (u_dut.bvr_pe_group_flag) two_opt_flagged++;
         else two_opt_clean++;
       end
       if (u_dut.bvr_pe_win_done) begin
-        if (u_dut.bvr_pe_win_flag) two_opt_win_flag++;
-        else two_opt_win_clean++;
+        if (u_dut.bvr_pe_win_flag) begin
+          two_opt_win_flag++;
+          if (source_at < opened_at - SOURCE_SLACK) begin
+            two_opt_win_unsourced++;
+            $display("[%0d] flagged window with no flag source since cycle %0d", cycle_count,
+                     opened_at);
+          end
+        end else two_opt_win_clean++;
+        opened_at = cycle_count;
       end
+
+      // Dead-time moves
       for (int p = 0; p < 6; p++) begin
         rail = (p >= 4) ? 1 : 0;
         if (u_dut.bvr_opt_dt_lh[p*8+:8] != lh_q[p*8+:8] ||
@@ -496,12 +542,25 @@ task automatic two_opt_enable();
   apb_write(BVR_REG_OPT_CTRL, data);
 endtask
 
-task automatic two_print_dead_times(string name);
+// Live dead times and floors, with the plant's best edge for regulating rails
+task automatic two_print_dead_times(bit [1:0] rails, string name);
   logic [31:0] data;
+  int          rail;
+  int          best_lh;
+  int          best_hl;
   for (int p = 0; p < 6; p++) begin
+    rail = (p >= 4) ? 1 : 0;
     apb_read(BVR_REG_DT_LIVE + 12'(4 * p), data);
-    $display("RESULT %s: phase %0d DT_LH %0d DT_HL %0d ticks, floors %0d %0d", name, p,
-             data[7:0], data[15:8], data[23:16], data[31:24]);
+    if (rails[rail]) begin
+      best_lh = u_plant.dt_best(p, 1'b0, u_load.amps[rail], two_nactive(rail));
+      best_hl = u_plant.dt_best(p, 1'b1, u_load.amps[rail], two_nactive(rail));
+      $display("RESULT %s: phase %0d DT_LH %0d (best %0d) DT_HL %0d (best %0d) ticks, floors %0d %0d, shoot-through %0d",
+               name, p, data[7:0], best_lh, data[15:8], best_hl, data[23:16], data[31:24],
+               u_plant.shoot_events[p]);
+    end else begin
+      $display("RESULT %s: phase %0d DT_LH %0d DT_HL %0d ticks, floors %0d %0d", name, p,
+               data[7:0], data[15:8], data[23:16], data[31:24]);
+    end
   end
 endtask
 
@@ -527,7 +586,9 @@ task automatic two_opt_run(bit [1:0] rails, string name);
   int          bound;
   int          groups;
   logic [15:0] last_count;
+  bit   [1:0]  seen;
   bit          converged;
+  longint      conv_cycles;
 
   if (!$value$plusargs("OPT_DECISIONS=%d", bound)) bound = 0;
   two_opt_on = 1'b1;
@@ -538,12 +599,26 @@ task automatic two_opt_run(bit [1:0] rails, string name);
   limit  = cycle_count + longint'(groups) * TWO_GROUP_PERIODS * BVR_PERIOD_CYCLES;
   converged  = 1'b0;
   last_count = '0;
+  seen       = '0;
   while (!converged && cycle_count < limit) begin
     wait_periods(256);
     apb_read(BVR_REG_OPT_STATUS, status);
     apb_read(BVR_REG_OPT_DECISIONS, decisions);
-    converged = (bound > 0) ? (decisions[15:0] >= 16'(bound)) :
-        ((status[1:0] & rails) == rails);
+
+    // Converged bits per rail, which must stay set once seen
+    for (int r = 0; r < 2; r++) begin
+      if (!rails[r]) continue;
+      tb_check(!seen[r] || status[BVR_OPT_CONVERGED_LSB+r],
+               $sformatf("%s: rail %0d converged bit cleared, OPT_STATUS 0x%08h", name, r, status));
+      if (status[BVR_OPT_CONVERGED_LSB+r] && !seen[r]) begin
+        seen[r]     = 1'b1;
+        conv_cycles = cycle_count - start;
+        $display("RESULT %s: rail %0d converged after %.1f ms and %0d decisions", name, r,
+                 real'(conv_cycles) * 3.125e-6, decisions[15:0]);
+      end
+    end
+    converged = (bound > 0) ? (decisions[15:0] >= 16'(bound)) : ((seen & rails) == rails);
+
     if (decisions[15:0] != last_count) begin
       last_count = decisions[15:0];
       $display("[%0d] %s: %0d decisions, OPT_STATUS 0x%08h, phase 0 %0d %0d, phase 4 %0d %0d",
@@ -554,11 +629,11 @@ task automatic two_opt_run(bit [1:0] rails, string name);
       if (rails[r]) check_no_fault(r, name);
     if (test_failed) break;
   end
-  $display("RESULT %s: %0d decisions in %.1f ms, %0d clean and %0d flagged groups, %0d clean and %0d flagged windows, moves A %0d B %0d, OPT_STATUS 0x%08h",
+  $display("RESULT %s: %0d decisions in %.1f ms, %0d clean and %0d flagged groups, %0d clean and %0d flagged windows (%0d unsourced), moves A %0d B %0d, OPT_STATUS 0x%08h",
            name, decisions[15:0], real'(cycle_count - start) * 3.125e-6, two_opt_clean,
-           two_opt_flagged, two_opt_win_clean, two_opt_win_flag, two_opt_moves[0],
-           two_opt_moves[1], status);
-  two_print_dead_times(name);
+           two_opt_flagged, two_opt_win_clean, two_opt_win_flag, two_opt_win_unsourced,
+           two_opt_moves[0], two_opt_moves[1], status);
+  two_print_dead_times(rails, name);
   two_print_excess(rails, name);
   if (bound > 0) begin
     tb_check(decisions[15:0] >= 16'(bound),
@@ -569,15 +644,54 @@ task automatic two_opt_run(bit [1:0] rails, string name);
   tb_check(two_opt_clean > 0, "no clean group");
 endtask
 
-// Largest dead-time drift over the 20 ms hold
+// Hold after convergence. Input power and the plant's dead-time loss are
+// averaged once per period, and the converged bits must stay set.
 task automatic two_opt_hold(bit [1:0] rails, string name);
   logic [31:0] held[6];
   logic [31:0] after;
+  logic [31:0] status;
+  logic [31:0] decisions_from;
+  logic [31:0] decisions_to;
   int          drift;
   int          worst;
+  longint      blocks;
+  real         pin_sum;
+  real         loss_sum;
+  real         loss_min;
+  real         pin_avg;
+  real         pin_min;
+  real         excess_pct;
+  bit   [1:0]  trim_settled;
 
   for (int p = 0; p < 6; p++) apb_read(BVR_REG_DT_LIVE + 12'(4 * p), held[p]);
-  wait_periods(TWO_HOLD_PERIODS);
+  apb_read(BVR_REG_OPT_DECISIONS, decisions_from);
+
+  // Averages over the hold
+  blocks       = longint'(OPT_HOLD_S * CYCLES_PER_S) / longint'(BVR_PERIOD_CYCLES);
+  pin_sum      = 0.0;
+  loss_sum     = 0.0;
+  trim_settled = '0;
+  for (longint b = 0; b < blocks; b++) begin
+    wait_cycles(BVR_PERIOD_CYCLES);
+    pin_sum += u_plant.pin;
+    for (int r = 0; r < 2; r++)
+      if (rails[r]) loss_sum += u_plant.dt_loss_seen(r, u_load.amps[r], two_nactive(r));
+    if (b % 256 == 255) begin
+      apb_read(BVR_REG_OPT_STATUS, status);
+      trim_settled |= status[BVR_OPT_TRIM_SETTLED_LSB+:2];
+      tb_check((status[BVR_OPT_CONVERGED_LSB+:2] & rails) == rails,
+               $sformatf("%s: converged bit cleared in the hold, OPT_STATUS 0x%08h", name, status));
+    end
+  end
+  loss_min = 0.0;
+  for (int r = 0; r < 2; r++)
+    if (rails[r]) loss_min += u_plant.dt_loss_min(r, u_load.amps[r], two_nactive(r));
+  pin_avg    = pin_sum / real'(blocks);
+  pin_min    = pin_avg - loss_sum / real'(blocks) + loss_min;
+  excess_pct = 100.0 * (pin_avg - pin_min) / pin_min;
+  apb_read(BVR_REG_OPT_DECISIONS, decisions_to);
+
+  // Dead-time drift over the hold
   worst = 0;
   for (int p = 0; p < 6; p++) begin
     if (!rails[(p >= 4) ? 1 : 0]) continue;
@@ -588,7 +702,13 @@ task automatic two_opt_hold(bit [1:0] rails, string name);
       if (drift > worst) worst = drift;
     end
   end
-  $display("RESULT %s: largest dead-time drift over the 20 ms hold %0d ticks", name, worst);
+
+  $display("RESULT %s: hold %.0f ms, input power %.4f W, grid minimum %.4f W, excess %.3f %%, %0d decisions in the hold, largest dead-time drift %0d ticks, trim settled seen %b",
+           name, OPT_HOLD_S * 1.0e3, pin_avg, pin_min, excess_pct,
+           decisions_to[15:0] - decisions_from[15:0], worst, trim_settled);
+  two_print_dead_times(rails, name);
+  tb_check(excess_pct < OPT_TARGET_PCT,
+           $sformatf("%s: input power %.3f %% above the grid minimum", name, excess_pct));
 endtask
 
 task automatic test_opt_conv_two();
@@ -617,6 +737,8 @@ task automatic two_opt_rail_a_only(string name);
            $sformatf("%0d clean against %0d flagged groups", two_opt_clean, two_opt_flagged));
   if (!$test$plusargs("OPT_DECISIONS")) two_opt_hold(2'b01, name);
   two_opt_on = 1'b0;
+  tb_check(two_opt_win_unsourced == 0,
+           $sformatf("%0d flagged windows with no flag source", two_opt_win_unsourced));
   check_no_fault(0, name);
 endtask
 
