@@ -14,6 +14,10 @@ localparam int  RESTART_DELAY     = 1000;
 localparam int  RESTART_HOLD      = 200;
 localparam int  RESTART_FAULT_PH  = 3;
 localparam real RESTART_NO_MIN    = 1.0e9;
+localparam real HEAVY_LOAD_A      = 60.0;
+localparam real HEAVY_COLLAPSE_V  = 0.3;
+localparam int  HEAVY_MV          = 800;
+localparam int  HEAVY_CUTS_MAX    = 6;
 
 // -----------------------------------------------------------------------------
 // Monitor
@@ -220,10 +224,64 @@ task automatic test_precharge_1000_600();
 endtask
 
 // -----------------------------------------------------------------------------
+// Start into a heavy load
+// -----------------------------------------------------------------------------
+// The load is switched on with the enable. Below 0.3 V it falls linearly to
+// zero, because a constant current would pull an unpowered output below ground.
+// A charged output at 60 A only lasts a few microseconds, so the rail starts
+// while it is collapsing.
+task automatic run_start_heavy(real v_from);
+  logic [31:0] cuts_before;
+  logic [31:0] cuts_after;
+  int          cuts;
+  string       what;
+
+  what = $sformatf("start at %0d mV from %.1f V into %.0f A", HEAVY_MV, v_from, HEAVY_LOAD_A);
+  reset_dut(8);
+  u_load.collapse_v[0] = HEAVY_COLLAPSE_V;
+  if (v_from > 0.0) u_plant.precharge(0, v_from);
+  set_load(0, RESTART_LOAD_A);
+  wait_periods(4);
+  apb_write(BVR_REG_IRQ_ENABLE, 32'h1F);
+  apb_read(BVR_REG_OC_CNT, cuts_before);
+
+  restart_watch_begin();
+  set_load(0, HEAVY_LOAD_A);
+  prot_enable_rail(0, HEAVY_MV);
+  restart_wait_regulate(v_from, HEAVY_MV, what);
+  $display("[%0d] %s: REGULATE with vout %.4f V, output %.4f V at the start, soft start from %0d mV",
+           cycle_count, what, u_plant.vout[0], restart_vout_start, restart_vset_start);
+  $display("[%0d] %s: preset duty %0d ticks, vout %.4f to %.4f V up to REGULATE", cycle_count, what,
+           restart_preset, vout_low[0], vout_high[0]);
+
+  check_band(0, 1.0e-3 * real'(HEAVY_MV), LOOP_BAND_V, what);
+  restart_watch = 1'b0;
+  apb_read(BVR_REG_OC_CNT, cuts_after);
+  cuts = int'(cuts_after[15:0]) - int'(cuts_before[15:0]);
+  $display("[%0d] %s: %0d overcurrent cuts, lowest phase current %.2f A", cycle_count, what, cuts,
+           restart_il_min);
+
+  tb_check(restart_started, $sformatf("%s: soft start never began", what));
+  tb_check(!restart_fault_seen, $sformatf("%s: rail faulted", what));
+  tb_check(!restart_crowbar_seen, $sformatf("%s: crowbar fired", what));
+  tb_check(cuts <= HEAVY_CUTS_MAX, $sformatf("%s: %0d overcurrent cuts", what, cuts));
+endtask
+
+task automatic test_start_heavy();
+  run_start_heavy(0.0);
+endtask
+
+task automatic test_start_heavy_charged();
+  run_start_heavy(0.8);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 `define BVR_RESTART_TESTS \
   `BVR_TEST(restart_800) \
   `BVR_TEST(restart_1000) \
   `BVR_TEST(precharge_500_800) \
-  `BVR_TEST(precharge_1000_600)
+  `BVR_TEST(precharge_1000_600) \
+  `BVR_TEST(start_heavy) \
+  `BVR_TEST(start_heavy_charged)
