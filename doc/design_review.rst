@@ -242,7 +242,8 @@ with its state and the test that covers it.
        is preset to the duty for that code, formed from the input voltage
        through a reciprocal table and less DT_LH.
      - ``6p restart_800``, ``6p restart_1000``, ``6p precharge_500_800``,
-       ``6p precharge_1000_600``, ``4p2 reset_restart``, ``unit-seqopt
+       ``6p precharge_1000_600``, ``6p start_heavy``, ``6p
+       start_heavy_charged``, ``4p2 reset_restart``, ``unit-seqopt
        seq_track``, ``unit-comp comp_preset``
    * - DR-21
      - A shoot-through flag on a phase outside the group that is running.

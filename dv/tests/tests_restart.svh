@@ -24,6 +24,7 @@ localparam int  HEAVY_CUTS_MAX    = 6;
 // -----------------------------------------------------------------------------
 bit         restart_watch;
 real        restart_il_min;
+real        restart_il_max;
 int         restart_il_phase;
 bit         restart_crowbar_seen;
 bit         restart_fault_seen;
@@ -48,6 +49,7 @@ always @(posedge clk) begin
         restart_il_min   = u_plant.il[p];
         restart_il_phase = p;
       end
+      if (u_plant.il[p] > restart_il_max) restart_il_max = u_plant.il[p];
     end
     if (u_dut.bvr_seq_crowbar[0]) restart_crowbar_seen = 1'b1;
     if (rail_state(0) == BVR_RAIL_FAULT && restart_state_q != BVR_RAIL_FAULT)
@@ -75,6 +77,7 @@ end
 
 task automatic restart_watch_begin();
   restart_il_min       = RESTART_NO_MIN;
+  restart_il_max       = -RESTART_NO_MIN;
   restart_il_period    = RESTART_NO_MIN;
   restart_il_phase     = 0;
   restart_crowbar_seen = 1'b0;
@@ -251,15 +254,16 @@ task automatic run_start_heavy(real v_from);
   restart_wait_regulate(v_from, HEAVY_MV, what);
   $display("[%0d] %s: REGULATE with vout %.4f V, output %.4f V at the start, soft start from %0d mV",
            cycle_count, what, u_plant.vout[0], restart_vout_start, restart_vset_start);
-  $display("[%0d] %s: preset duty %0d ticks, vout %.4f to %.4f V up to REGULATE", cycle_count, what,
+  wait_periods(RESTART_HOLD);
+  $display("[%0d] %s: preset duty %0d ticks, vout %.4f to %.4f V from the start", cycle_count, what,
            restart_preset, vout_low[0], vout_high[0]);
 
   check_band(0, 1.0e-3 * real'(HEAVY_MV), LOOP_BAND_V, what);
   restart_watch = 1'b0;
   apb_read(BVR_REG_OC_CNT, cuts_after);
   cuts = int'(cuts_after[15:0]) - int'(cuts_before[15:0]);
-  $display("[%0d] %s: %0d overcurrent cuts, lowest phase current %.2f A", cycle_count, what, cuts,
-           restart_il_min);
+  $display("[%0d] %s: %0d overcurrent cuts, highest phase current %.2f A", cycle_count, what, cuts,
+           restart_il_max);
 
   tb_check(restart_started, $sformatf("%s: soft start never began", what));
   tb_check(!restart_fault_seen, $sformatf("%s: rail faulted", what));

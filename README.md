@@ -190,6 +190,8 @@ coefficient bank). Each names the test that measured it.
 | Restart 1 ms after a fault at 0.8 V and 0.1 A, output left charged | within 30 mV, no fault, current above -5 A | 0.7319 to 0.8004 V, -4.58 A lowest | `6p restart_800` |
 | Restart into a charged output at 1.0 V | as above | 0.9308 to 1.0006 V, -5.48 A lowest | `6p restart_1000` |
 | Start from 0.5 V to 0.8 V, and from 1.0 V to 0.6 V | no fault | 0.4999 to 0.8005 V, 0.5986 to 1.0211 V | `6p precharge_500_800`, `_1000_600` |
+| Start to 0.8 V into 60 A from 0 V | no fault, at most 6 overcurrent cuts, +-10 mV after 400 periods | no cut, 15.9 A highest phase current, 0.7996 to 0.8003 V | `6p start_heavy` |
+| Start to 0.8 V into 60 A from a charged 0.8 V output | as above | no cut, 21.3 A highest phase current, 0.7318 V lowest in the start, 0.7992 to 0.7998 V | `6p start_heavy_charged` |
 | Peak phase current, output shorted in soft start | near the 40 A limit | 42.5 A | `6p short_soft_start` |
 | Output at shutdown, error ADC frozen at -3 at 0.6 V | shut down | 0.726 V peak | `6p fault_err_frozen` |
 | Compensator fixed point against SciPy lfilter | bound 9.4 ticks | 2.3 ticks worst | `dv/models/comp_lfilter.py` (run by `make test`) |
@@ -262,10 +264,24 @@ so that `make test` reports them without failing. Each line gives the reason.
   the specification gives 4, treats an event one cycle after the start that
   ends a hold as held, and does not model the rail fault at 205.
 - `6p restart_1000` fails. Restarting into a charged output at 1.0 V and
-  0.1 A, the lowest phase current is -5.48 A against a -5 A limit. The dip
-  comes about 20 periods into regulation, where one-code errors make the reset
-  coefficient bank move the duty by about 400 ticks. A start from 0 V dips to
-  -5.46 A in the same window, so the restart path is not the cause.
+  0.1 A, the lowest phase current is -5.48 A against a -5 A limit, and the
+  start from 0 V earlier in the same test reaches -5.46 A. The preset is not
+  the cause, because the lowest current up to REGULATE is -3.68 A. In
+  regulation the output settles on the boundary between two error codes
+  (0.9990 V), the code toggles by one on the ripple, and the reset bank moves
+  the duty by up to 516 ticks in one update for one code (1831, 1389 and 1831
+  ticks at three period boundaries). Each update reaches only the phase that
+  latches it next. Between bursts the worst phase's valley sits at -3.4 to
+  -3.6 A, against about -2.7 A for the ripple alone, and bursts of these moves
+  5 to 20 periods into REGULATE take it below -5 A. A reset bank with a
+  complex pole pair (`A1`, `A2`, `A3` = 9, -7, 2, `SHIFT` = 2) and at most 300
+  ticks per update brings the test to -4.17 A with a 22.2 mV load step. On the
+  design script's averaged plant it lowers the phase margin of the 4+2
+  build's two-phase rail from 41 to 23 degrees, and in simulation
+  `4p2 fault_one_rail` (`FAULT_RAIL=0`) then sees rail B at 1.050 V and
+  `6p fault_uv` latches ERR_FROZEN together with UV. A bank with a double pole
+  at z = 0.5 gives -3.85 A and the same two failures. The bank is therefore
+  unchanged until each build has its own reset bank.
 - The 4+2 optimizer tests in CI (`4p2 opt_conv_two`, `opt_rail_b_off`,
   `opt_rail_b_fault`) stop after 8, 4 and 4 decisions. They show clean
   decisions on rail A with rail B off or in fault (DR-03), but not
@@ -289,7 +305,12 @@ so that `make test` reports them without failing. Each line gives the reason.
   reports converged.
 - The soft-start preset takes DT_LH off the duty, which suits the light-load
   start of a charged output. A start into a heavy load begins up to DT_LH
-  ticks low, and no test covers it.
+  ticks low. Started into 60 A from a charged 0.8 V output, the rail begins at
+  a preset of 1,430 ticks and enters REGULATE at once, because its code
+  already equals the target and the latest error sample, taken before the
+  load pulled the output down, is within one code. The output then falls to
+  0.7318 V before it recovers. No fault or overcurrent cut follows, but the
+  dip is far outside the 30 mV allowed for a load step.
 - The stuck and stale settings exist once per channel type (error, phase
   current, input voltage, input current) rather than once per channel.
   `CNT_CLEAR` does not clear `OPT_DECISIONS`.
