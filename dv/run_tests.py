@@ -339,6 +339,15 @@ def schedule(root, out, tests, builds, durations, args):
     build_errors = {}
     results = {}
     measured = {}
+    partial = open(args.results, "w") if args.results else None
+
+    # Verdicts are written as they come, so that the mutant stage can start
+    # on finished unit tests while long runs go on.
+    def record(key, verdict):
+        results[key] = verdict
+        if partial:
+            partial.write(" ".join((verdict,) + key + tuple(tests[key])) + "\n")
+            partial.flush()
 
     # A runner error is reported as a failed build or test, and never leaves
     # the loop waiting for a result.
@@ -364,7 +373,7 @@ def schedule(root, out, tests, builds, durations, args):
         while ready and free > 0:
             _, _, item = heapq.heappop(ready)
             if item[0] == "test" and stop.is_set():
-                results[item[1]] = "STOPPED"
+                record(item[1], "STOPPED")
                 print(f"STOPPED {' '.join(item[1])}", flush=True)
                 continue
             slots = min(free, args.build_jobs) if item[0] == "build" else 1
@@ -386,7 +395,7 @@ def schedule(root, out, tests, builds, durations, args):
                 print(f"BUILD   {build}: {error}", flush=True)
                 for key in tests:
                     if key[0] == build:
-                        results[key] = "NOBUILD"
+                        record(key, "NOBUILD")
                         print(f"NOBUILD {' '.join(key)}", flush=True)
                 continue
             binaries[build] = binary
@@ -402,13 +411,15 @@ def schedule(root, out, tests, builds, durations, args):
 
         key = item[1]
         verdict, elapsed = outcome
-        results[key] = verdict
+        record(key, verdict)
         if verdict in ("PASS", "FAIL"):
             measured[key] = elapsed
         print(f"{verdict:<7} {' '.join(key)} ({elapsed:.1f} s)", flush=True)
         if args.stop_on_fail and verdict == "FAIL":
             stop.set()
 
+    if partial:
+        partial.close()
     return results, build_errors, measured
 
 
@@ -468,10 +479,13 @@ def main():
     durations = read_durations(os.path.join(root, args.durations))
     results, build_errors, measured = schedule(root, out, tests, builds,
                                                durations, args)
+    # The sorted file replaces the growing one in a single step, because the
+    # mutant stage may be reading it.
     if args.results:
-        with open(args.results, "w") as handle:
+        with open(args.results + ".tmp", "w") as handle:
             for key, verdict in sorted(results.items()):
                 handle.write(" ".join((verdict,) + key + tuple(tests[key])) + "\n")
+        os.replace(args.results + ".tmp", args.results)
     if args.record:
         recorded = read_durations(args.record)
         recorded.update(measured)
