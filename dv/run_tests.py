@@ -33,6 +33,10 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps",
     "--output-groups", "0",
 ]
+# The generated C++ is compiled at -O1 instead of Verilator's -Os, because
+# here it compiles about a fifth faster and runs no slower. The same setting
+# goes to the dry runs that decide which objects can be reused.
+MAKE_VARIABLES = ["OPT_FAST=-O1"]
 TOP_BUILDS = {"6p": 1, "4p2": 2}
 TOP_INCLUDES = ["rtl/include", "dv/tb", "dv/models", "dv/checkers", "dv/tests"]
 ERROR_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed")
@@ -176,7 +180,7 @@ def build_command(root, build, obj_dir, jobs):
 # which other runs may read at the same time, is asked for named objects only.
 def make_commands(obj_dir, makefile, targets=None):
     dry = subprocess.run(["make", "-n", "-B", "-k", "-C", obj_dir, "-f", makefile]
-                         + (targets or []),
+                         + MAKE_VARIABLES + (targets or []),
                          capture_output=True, text=True,
                          stdin=subprocess.DEVNULL).stdout
     if targets is None:
@@ -262,7 +266,8 @@ def build_one(root, out, build, jobs, reuse):
                     handle.write(f"\n{reused} objects taken from {folder}/{build}\n\n")
                     break
             handle.flush()
-            status = subprocess.run(["make", "-C", obj_dir, "-f", makefile, "-j", str(jobs)],
+            status = subprocess.run(["make", "-C", obj_dir, "-f", makefile, "-j", str(jobs)]
+                                    + MAKE_VARIABLES,
                                     stdout=handle, stderr=subprocess.STDOUT,
                                     stdin=subprocess.DEVNULL).returncode
     if status != 0:
@@ -309,7 +314,9 @@ def run_one(root, out, binary, key, plusargs, timeout, stop):
 # -----------------------------------------------------------------------------
 # Builds and runs share one pool of job slots. The ready item with the longest
 # remaining path starts first. A build takes up to build_jobs free slots and
-# hands that count to Verilator, and a run takes one slot.
+# a run takes one slot. Verilator and make are always given build_jobs, so a
+# build that finds fewer slots free briefly oversubscribes the machine rather
+# than crawl on one slot for minutes.
 def schedule(root, out, tests, builds, durations, args):
     def seconds(key, unknown):
         return durations.get(key, unknown)
@@ -356,7 +363,7 @@ def schedule(root, out, tests, builds, durations, args):
             began = time.monotonic()
             try:
                 if item[0] == "build":
-                    outcome = build_one(root, out, item[1], slots, args.reuse)
+                    outcome = build_one(root, out, item[1], args.build_jobs, args.reuse)
                 else:
                     key = item[1]
                     outcome = run_one(root, out, binaries[key[0]], key, tests[key],
