@@ -9,7 +9,6 @@ TEST_TIMEOUT    ?= 900
 LONG_TIMEOUT    ?= 14400
 LONG_LIST       := dv/tests/long/list.txt
 MUTANT_BASELINE ?=
-MUTANT_WAIT_PID ?=
 BUILDS          := 6p 4p2
 WAIVERS         := lint/verilator_waivers.vlt
 
@@ -24,27 +23,13 @@ endif
 # -----------------------------------------------------------------------------
 # CI, in order, stopping at the first failure
 # -----------------------------------------------------------------------------
-# The mutant stage starts beside the test stage, niced so that it only takes
-# cores the test stage leaves idle, and waits there for the unit verdicts it
-# needs. Its report is printed once both stages are done.
 ci:
-	@for target in lint elab; do \
+	@for target in lint elab test mutants; do \
 	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory $$target || exit 1; \
+	  $(MAKE) --no-print-directory $$target MUTANT_BASELINE=$(OUT)/test/results.txt \
+	    || exit 1; \
 	  echo "make $$target: $$((SECONDS - start)) s"; \
 	done
-	@rm -f $(OUT)/test/results.txt; mkdir -p $(OUT); start=$$SECONDS; \
-	$(MAKE) --no-print-directory test & test_pid=$$!; \
-	( nice -n 10 $(MAKE) --no-print-directory mutants \
-	    MUTANT_BASELINE=$(OUT)/test/results.txt MUTANT_WAIT_PID=$$test_pid \
-	    > $(OUT)/mutants.log 2>&1; \
-	  status=$$?; echo "make mutants: $$((SECONDS - start)) s" >> $(OUT)/mutants.log; \
-	  exit $$status ) & mutants_pid=$$!; \
-	wait $$test_pid; test_status=$$?; \
-	echo "make test: $$((SECONDS - start)) s"; \
-	wait $$mutants_pid; mutants_status=$$?; \
-	cat $(OUT)/mutants.log; \
-	[ $$test_status -eq 0 ] && [ $$mutants_status -eq 0 ]
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -112,7 +97,7 @@ long:
 # -----------------------------------------------------------------------------
 mutants:
 	@OUT=$(OUT) JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) MUTANT_BASELINE=$(MUTANT_BASELINE) \
-	  MUTANT_WAIT_PID=$(MUTANT_WAIT_PID) dv/mutants/run.sh
+	  dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # Synthesis and slow-corner timing

@@ -33,9 +33,9 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps",
     "--output-groups", "0",
 ]
-# The generated C++ is compiled at -O1 instead of Verilator's -Os, because
-# here it compiles about a fifth faster and runs no slower. The same setting
-# goes to the dry runs that decide which objects can be reused.
+# The generated C++ is compiled at -O1 instead of the Verilator default -Os,
+# because here it compiles about a fifth faster and runs no slower. The dry
+# runs that decide which objects can be reused get the same setting.
 MAKE_VARIABLES = ["OPT_FAST=-O1"]
 TOP_BUILDS = {"6p": 1, "4p2": 2}
 TOP_INCLUDES = ["rtl/include", "dv/tb", "dv/models", "dv/checkers", "dv/tests"]
@@ -314,9 +314,9 @@ def run_one(root, out, binary, key, plusargs, timeout, stop):
 # -----------------------------------------------------------------------------
 # Builds and runs share one pool of job slots. The ready item with the longest
 # remaining path starts first. A build takes up to build_jobs free slots and
-# a run takes one slot. Verilator and make are always given build_jobs, so a
-# build that finds fewer slots free briefly oversubscribes the machine rather
-# than crawl on one slot for minutes.
+# a run takes one slot. Verilator and make always get build_jobs, even when
+# fewer slots are free. The machine is then briefly oversubscribed, which
+# costs less than a build crawling on one slot for minutes.
 def schedule(root, out, tests, builds, durations, args):
     def seconds(key, unknown):
         return durations.get(key, unknown)
@@ -346,15 +346,6 @@ def schedule(root, out, tests, builds, durations, args):
     build_errors = {}
     results = {}
     measured = {}
-    partial = open(args.results, "w") if args.results else None
-
-    # Verdicts are written as they come, so that the mutant stage can start
-    # on finished unit tests while long runs go on.
-    def record(key, verdict):
-        results[key] = verdict
-        if partial:
-            partial.write(" ".join((verdict,) + key + tuple(tests[key])) + "\n")
-            partial.flush()
 
     # A runner error is reported as a failed build or test, and never leaves
     # the loop waiting for a result.
@@ -380,7 +371,7 @@ def schedule(root, out, tests, builds, durations, args):
         while ready and free > 0:
             _, _, item = heapq.heappop(ready)
             if item[0] == "test" and stop.is_set():
-                record(item[1], "STOPPED")
+                results[item[1]] = "STOPPED"
                 print(f"STOPPED {' '.join(item[1])}", flush=True)
                 continue
             slots = min(free, args.build_jobs) if item[0] == "build" else 1
@@ -402,7 +393,7 @@ def schedule(root, out, tests, builds, durations, args):
                 print(f"BUILD   {build}: {error}", flush=True)
                 for key in tests:
                     if key[0] == build:
-                        record(key, "NOBUILD")
+                        results[key] = "NOBUILD"
                         print(f"NOBUILD {' '.join(key)}", flush=True)
                 continue
             binaries[build] = binary
@@ -418,15 +409,13 @@ def schedule(root, out, tests, builds, durations, args):
 
         key = item[1]
         verdict, elapsed = outcome
-        record(key, verdict)
+        results[key] = verdict
         if verdict in ("PASS", "FAIL"):
             measured[key] = elapsed
         print(f"{verdict:<7} {' '.join(key)} ({elapsed:.1f} s)", flush=True)
         if args.stop_on_fail and verdict == "FAIL":
             stop.set()
 
-    if partial:
-        partial.close()
     return results, build_errors, measured
 
 
@@ -486,13 +475,10 @@ def main():
     durations = read_durations(os.path.join(root, args.durations))
     results, build_errors, measured = schedule(root, out, tests, builds,
                                                durations, args)
-    # The sorted file replaces the growing one in a single step, because the
-    # mutant stage may be reading it.
     if args.results:
-        with open(args.results + ".tmp", "w") as handle:
+        with open(args.results, "w") as handle:
             for key, verdict in sorted(results.items()):
                 handle.write(" ".join((verdict,) + key + tuple(tests[key])) + "\n")
-        os.replace(args.results + ".tmp", args.results)
     if args.record:
         recorded = read_durations(args.record)
         recorded.update(measured)

@@ -14,6 +14,7 @@ out=$(realpath -m "${OUT:-build}/mutants")
 jobs=${JOBS:-$(nproc)}
 timeout=${MUTANT_TIMEOUT:-600}
 given=${MUTANT_BASELINE:+$(realpath -m "$MUTANT_BASELINE")}
+[[ -f $given ]] || given=
 
 # Each case builds and runs with two jobs, so half as many cases run at once.
 case_jobs=$((jobs < 2 ? 1 : 2))
@@ -136,23 +137,6 @@ mkdir -p "$out/baseline"
 for id in "${ids[@]}"; do
   tr ';' '\n' <<< "${test_of[$id]}"
 done | awk 'NF { $1 = $1; print }' | sort -u > "$out/baseline/named.txt"
-
-# Under make ci the test stage may still be running when this starts. Its
-# results file grows by one line per finished test, so the wait ends once
-# every named test has a verdict there or the stage has stopped.
-waiting() {
-  kill -0 "$MUTANT_WAIT_PID" 2> /dev/null || return 1
-  [[ -f $given ]] || return 0
-  awk 'NR == FNR { named[$0] = 1; next }
-    { $1 = ""; sub(/^ /, ""); delete named[$0] }
-    END { exit length(named) == 0 }' "$out/baseline/named.txt" "$given"
-}
-if [[ -n ${MUTANT_WAIT_PID:-} && -n $given ]]; then
-  while waiting; do
-    sleep 5
-  done
-fi
-[[ -f $given ]] || given=
 : > "$out/baseline/list.txt"
 : > "$out/baseline/results.txt"
 while read -r test; do
