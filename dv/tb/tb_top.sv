@@ -514,6 +514,7 @@ module tb_top;
 `include "tests_prot.svh"
 `include "tests_restart.svh"
 `include "tests_regs.svh"
+`include "tests_race.svh"
 `endif
 
   // ---------------------------------------------------------------------------
@@ -591,6 +592,7 @@ module tb_top;
   `BVR_PROT_TESTS
   `BVR_RESTART_TESTS
   `BVR_REGS_TESTS
+  `BVR_RACE_TESTS
 `endif
 
 endmodule
