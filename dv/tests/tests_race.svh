@@ -13,10 +13,6 @@ localparam int  RACE_SETTLE    = 2;
 localparam int  RACE_GROUPS    = 6;
 localparam int  RACE_CHANNELS  = 10;
 
-// Front-end registers per channel
-localparam logic [11:0] RACE_FE_RANGE = 12'h180;
-localparam logic [11:0] RACE_FE_CHAN  = 12'h1C0;
-
 // Channel numbers
 localparam int RACE_CH_ERR0 = 0;
 localparam int RACE_CH_ERR1 = 1;
@@ -88,6 +84,10 @@ function automatic int race_byte(logic [47:0] word, int phase);
   return int'(word[phase*8+:8]);
 endfunction
 
+function automatic int race_sat205(int value);
+  return (value > BVR_DT_MAX) ? BVR_DT_MAX : value;
+endfunction
+
 function automatic int race_clamp(int value, int floor);
   int low;
   low = (floor > BVR_DT_HARD_FLOOR) ? floor : BVR_DT_HARD_FLOOR;
@@ -112,27 +112,31 @@ endtask
 // Optimizer setup
 // -----------------------------------------------------------------------------
 // Short windows (W = 32, G = 2) keep a group at 136 periods. Every edge
-// starts at RACE_A with its floor at 0, so the first group is the HL common
-// mode group with B at RACE_A - RACE_STEP on every HL edge.
+// starts at a_value, so the first group is the HL common mode group with B
+// at a_value - RACE_STEP on every HL edge. With a_value at 205 the edges are
+// left at their power-on value and no DT_CMD is written, because the
+// optimizer reference model does not follow software writes.
 int race_w;
 int race_g;
+int race_a;
 
-task automatic race_opt_setup(int var_shift);
+task automatic race_opt_setup(int var_shift, int a_value);
   logic [31:0] data;
   int          lh[6];
   int          hl[6];
   int          floors[6];
 
   dist_start(RACE_AMPS);
+  race_a = a_value;
   for (int p = 0; p < 6; p++) begin
-    if (dist_safe_ticks(p) >= RACE_A - RACE_STEP - 4)
+    if (dist_safe_ticks(p) >= a_value - RACE_STEP - 4)
       tb_fail($sformatf("the seed puts phase %0d shoot-through at %0d ticks", p,
                         dist_safe_ticks(p)));
-    lh[p]     = RACE_A;
-    hl[p]     = RACE_A;
+    lh[p]     = a_value;
+    hl[p]     = a_value;
     floors[p] = 0;
   end
-  dist_set_edges(lh, hl, floors, floors);
+  if (a_value != BVR_DT_MAX) dist_set_edges(lh, hl, floors, floors);
 
   apb_read(BVR_REG_PE_CFG, data);
   data[BVR_PE_WIN_LSB+:5]       = 5'(RACE_WIN);
@@ -171,7 +175,7 @@ task automatic race_wait_b(int max_periods, output int period);
   forever begin
     @(posedge clk);
     if (race_move_period >= race_period - 1 && race_move_cnt == 1 &&
-        race_move_lh == {6{8'(RACE_A)}} && race_move_hl == {6{8'(RACE_A - RACE_STEP)}}) begin
+        race_move_lh == {6{8'(race_a)}} && race_move_hl == {6{8'(race_a - RACE_STEP)}}) begin
       period = race_move_period;
       return;
     end
@@ -209,19 +213,22 @@ task automatic race_store_writes(int boundary_period);
   apb_write(BVR_REG_FLOOR + 12'd12, {16'd0, 8'(RACE_FLOOR_HL), 8'd0});
 endtask
 
-// Every phase after a boundary at which the group holds A on its HL edges
-task automatic race_expect_store(string what);
+// Every phase after the boundary, with the group's HL edges at hl_group.
+// The DT_CMD write is loaded after the optimizer move, and the move of
+// phase 3 is clamped to the floor just written.
+task automatic race_expect_store(int hl_group, string what);
   for (int p = 0; p < 6; p++) begin
     if (p == 1) race_expect_phase(p, RACE_CMD_LH, RACE_CMD_HL, 0, 0, what);
     else if (p == 3)
-      race_expect_phase(p, RACE_A, race_clamp(RACE_A, RACE_FLOOR_HL), 0, RACE_FLOOR_HL, what);
-    else race_expect_phase(p, RACE_A, RACE_A, 0, 0, what);
+      race_expect_phase(p, RACE_A, race_clamp(hl_group, RACE_FLOOR_HL), 0, RACE_FLOOR_HL, what);
+    else race_expect_phase(p, RACE_A, hl_group, 0, 0, what);
   end
 endtask
 
-// The writes land in the last period of A1, so A1 is flagged and B is not
-// applied at the boundary where B1's settle starts. The writes are loaded
-// there, every other HL edge stays at A, and the group yields no decision.
+// The writes land in the last period of A1 and go live at the boundary
+// where B1's settle starts, together with B. The current window there is
+// B1, which is clean, so B is applied. A1 is flagged, so the group yields
+// no decision.
 task automatic test_race_store_b();
   int          start;
   int          b_period;
@@ -232,7 +239,7 @@ task automatic test_race_store_b();
   logic [31:0] decisions0;
   logic [31:0] decisions1;
 
-  race_opt_setup(4);
+  race_opt_setup(4, RACE_A);
   apb_read(BVR_REG_OPT_DECISIONS, decisions0);
   count = race_verdicts;
   race_opt_enable();
@@ -244,7 +251,7 @@ task automatic test_race_store_b();
   race_store_writes(b_period);
   race_wait_at(b_period, 1, "B boundary");
   @(negedge clk);
-  race_expect_store("boundary of B1's settle");
+  race_expect_store(RACE_A - RACE_STEP, "boundary of B1's settle");
 
   race_wait_verdict(count, 3 * (race_g + race_w) + 8, v_period, v_cnt, status);
   $display("[%0d] race_store_b: verdict %0d in period %0d count %0d, PE_STATUS 0x%02h",
@@ -275,7 +282,7 @@ task automatic test_race_store_a();
   logic [31:0] decisions0;
   logic [31:0] decisions1;
 
-  race_opt_setup(4);
+  race_opt_setup(4, RACE_A);
   apb_read(BVR_REG_OPT_DECISIONS, decisions0);
   count = race_verdicts;
   race_opt_enable();
@@ -289,7 +296,7 @@ task automatic test_race_store_a();
   tb_check(u_dut.bvr_opt_dt_hl == {6{8'(RACE_A - RACE_STEP)}}, "B left before A2's settle");
   race_wait_at(a_period, 1, "A boundary");
   @(negedge clk);
-  race_expect_store("boundary of A2's settle");
+  race_expect_store(RACE_A, "boundary of A2's settle");
 
   race_wait_verdict(count, race_g + race_w + 8, v_period, v_cnt, status);
   $display("[%0d] race_store_a: verdict %0d in period %0d count %0d, PE_STATUS 0x%02h",
@@ -306,6 +313,89 @@ task automatic test_race_store_a();
            $sformatf("OPT_DECISIONS moves from %0d to %0d", decisions0[15:0], decisions1[15:0]));
   race_expect_phase(1, RACE_CMD_LH, RACE_CMD_HL, 0, 0, "after the group");
   check_no_fault(0, "store writes at A");
+endtask
+
+// -----------------------------------------------------------------------------
+// Floor write meeting a raise from a B cycle
+// -----------------------------------------------------------------------------
+// Phase 2 flags in B1 from a cycle latched with B, which shortened only its
+// HL edge, and FLOOR 2 is written in the same period. At the next boundary
+// the HL floor takes the larger of the written value and B plus BACKOFF, and
+// the LH edge, not backed off, takes the written floor. A discarded group's
+// edge may back off from its B setting or from A, and both are accepted, as
+// in the disturbance tests.
+localparam int RACE_RAISE_PHASE = 2;
+localparam int RACE_RAISE_LH    = 90;
+localparam int RACE_RAISE_HL    = 70;
+
+task automatic test_race_floor_raise_b();
+  int          b_period;
+  int          flag_period;
+  int          backoff;
+  int          b_value;
+  int          floor_hl;
+  int          from_b;
+  int          from_a;
+  int          live_hl;
+  logic [31:0] count0;
+  logic [31:0] count1;
+  logic [31:0] data;
+
+  race_opt_setup(4, RACE_A);
+  apb_read(BVR_REG_DT_CFG, data);
+  backoff = int'(data[7:0]);
+  apb_read(BVR_REG_SHOOT_CNT + 12'(4 * RACE_RAISE_PHASE), count0);
+  race_opt_enable();
+  race_wait_b(400, b_period);
+  flag_period = b_period + race_g + 3;
+  b_value     = RACE_A - RACE_STEP;
+  floor_hl    = race_sat205(b_value + backoff);
+  if (RACE_RAISE_HL > floor_hl) floor_hl = RACE_RAISE_HL;
+  from_b      = race_clamp(race_sat205(race_clamp(b_value, RACE_RAISE_HL) + backoff), floor_hl);
+  from_a      = race_clamp(race_sat205(race_clamp(RACE_A, RACE_RAISE_HL) + backoff), floor_hl);
+
+  race_wait_at(flag_period, 150, "flag");
+  fork
+    dist_inject_shoot(RACE_RAISE_PHASE);
+    begin
+      race_wait_cnt(198);
+      apb_write(BVR_REG_FLOOR + 12'(4 * RACE_RAISE_PHASE),
+                {16'd0, 8'(RACE_RAISE_HL), 8'(RACE_RAISE_LH)});
+    end
+  join
+  race_wait_at(flag_period + 1, 1, "raise boundary");
+  @(negedge clk);
+  live_hl = race_byte(u_dut.bvr_opt_dt_hl, RACE_RAISE_PHASE);
+  $display("[%0d] race_floor_raise_b: HL live %0d floor %0d, LH live %0d floor %0d, from B %0d, from A %0d",
+           cycle_count, live_hl, race_byte(u_dut.bvr_opt_floor_hl, RACE_RAISE_PHASE),
+           race_byte(u_dut.bvr_opt_dt_lh, RACE_RAISE_PHASE),
+           race_byte(u_dut.bvr_opt_floor_lh, RACE_RAISE_PHASE), from_b, from_a);
+  tb_check(race_byte(u_dut.bvr_opt_floor_hl, RACE_RAISE_PHASE) == floor_hl,
+           $sformatf("HL floor %0d, expected %0d", race_byte(u_dut.bvr_opt_floor_hl,
+                                                            RACE_RAISE_PHASE), floor_hl));
+  tb_check(race_byte(u_dut.bvr_opt_floor_lh, RACE_RAISE_PHASE) == RACE_RAISE_LH &&
+           race_byte(u_dut.bvr_opt_dt_lh, RACE_RAISE_PHASE) == race_clamp(RACE_A, RACE_RAISE_LH),
+           $sformatf("LH live %0d floor %0d, expected %0d and %0d",
+                     race_byte(u_dut.bvr_opt_dt_lh, RACE_RAISE_PHASE),
+                     race_byte(u_dut.bvr_opt_floor_lh, RACE_RAISE_PHASE),
+                     race_clamp(RACE_A, RACE_RAISE_LH), RACE_RAISE_LH));
+  tb_check(live_hl == from_b || live_hl == from_a,
+           $sformatf("HL live %0d, expected %0d from B or %0d from A", live_hl, from_b, from_a));
+
+  // Group discarded, other phases back at A
+  wait_periods(3);
+  for (int p = 0; p < 6; p++)
+    if (p != RACE_RAISE_PHASE) race_expect_phase(p, RACE_A, RACE_A, 0, 0, "after the discard");
+  tb_check(race_byte(u_dut.bvr_opt_floor_hl, RACE_RAISE_PHASE) == floor_hl &&
+           race_byte(u_dut.bvr_opt_floor_lh, RACE_RAISE_PHASE) == RACE_RAISE_LH,
+           "phase 2 floors moved again after the raise");
+  apb_read(BVR_REG_SHOOT_CNT + 12'(4 * RACE_RAISE_PHASE), count1);
+  tb_check(count1[15:0] == count0[15:0] + 16'd1,
+           $sformatf("SHOOT_CNT %0d moves from %0d to %0d", RACE_RAISE_PHASE, count0[15:0],
+                     count1[15:0]));
+  prot_expect_reg(BVR_REG_FLOOR + 12'(4 * RACE_RAISE_PHASE),
+                  {16'd0, 8'(RACE_RAISE_HL), 8'(RACE_RAISE_LH)}, "FLOOR shadow");
+  check_no_fault(0, "floor write and raise from B");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -509,7 +599,7 @@ task automatic test_race_var_init();
   longint      value;
   logic [31:0] status;
 
-  race_opt_setup(0);
+  race_opt_setup(0, BVR_DT_MAX);
   race_read_var(value);
   tb_check(value == longint'(BVR_RESET_PE_VAR_INIT),
            $sformatf("V reads 0x%0h after reset", value));
@@ -535,8 +625,8 @@ task automatic test_race_var_init();
     if (upd_period < 0) tb_fail("V did not move after a clean group");
     offset = upd_period - end_period;
     if (upd_cnt > 3)
-      tb_fail($sformatf("V is updated at count %0d of period %0d after the group, not in the first cycle after a boundary, so a reload cannot meet it",
-                        upd_cnt, offset));
+      tb_fail($sformatf("V is updated between counts %0d and %0d of period %0d after the group ends and a reload lands in the first cycle after a boundary, so the two cannot fall in one cycle",
+                        upd_cnt - 3, upd_cnt, offset));
   end
   if (offset < 0) tb_fail($sformatf("no clean group in %0d", RACE_GROUPS));
 
@@ -590,10 +680,11 @@ function automatic int race_model_mismatches();
 `endif
 endfunction
 
-// A reload of 0 goes live in B1. V reads 0 from the next cycle, the group's
-// verdict compares against 0 and V is then updated from 0. The reference
-// model gives the verdict and the new V.
-task automatic test_race_var_group();
+// A reload of 0 goes live a number of periods after the group's B setting.
+// V reads 0 from the next cycle, the group's verdict compares against 0 and
+// V is then updated from 0. The reference model gives the verdict and the
+// new V, and a flagged group leaves V at 0 and is retried.
+task automatic race_var_reload(string name, int offset);
   int          b_period;
   int          reload_period;
   int          v_period;
@@ -605,14 +696,14 @@ task automatic test_race_var_group();
   logic [31:0] status;
   logic [31:0] dp;
 
-  race_opt_setup(4);
+  race_opt_setup(4, BVR_DT_MAX);
   opt_readback();
   race_opt_enable();
   race_wait_b(400, b_period);
   done = 0;
   for (int group = 0; group < RACE_GROUPS && done == 0; group++) begin
     if (group > 0) race_wait_next_b(v_period, 400, b_period);
-    reload_period = b_period + race_g + 4;
+    reload_period = b_period + offset;
     count         = race_verdicts;
     race_wait_at(reload_period - 1, 100, "reload write");
     apb_write(BVR_REG_PE_VAR_INIT, 32'd0);
@@ -621,15 +712,17 @@ task automatic test_race_var_group();
     race_wait_at(reload_period, 4, "V after the reload");
     race_read_var(value);
     tb_check(value == 0, $sformatf("V reads 0x%0h after the reload of 0 went live", value));
-    tb_check(prior != 0, "V read 0 before the reload went live");
+    if (group == 0)
+      tb_check(prior == longint'(BVR_RESET_PE_VAR_INIT),
+               $sformatf("V reads 0x%0h before the reload went live", prior));
 
     race_wait_verdict(count, 3 * (race_g + race_w) + 8, v_period, v_cnt, status);
     apb_read(BVR_REG_PE_DP, dp);
     wait_periods(1);
     race_read_var(value);
-    $display("[%0d] race_var_group: verdict %0d flag %0d, dP %0d, V 0x%0h, model V 0x%0h",
-             cycle_count, race_verdict_code, status[BVR_PE_GROUP_FLAG], $signed(dp), value,
-             race_model_variance());
+    $display("[%0d] %s: reload live in period %0d, verdict %0d in period %0d flag %0d, dP %0d, V 0x%0h, model V 0x%0h",
+             cycle_count, name, reload_period, race_verdict_code, v_period,
+             status[BVR_PE_GROUP_FLAG], $signed(dp), value, race_model_variance());
     if (status[BVR_PE_GROUP_FLAG]) begin
       tb_check(value == 0, $sformatf("V reads 0x%0h after a flagged group", value));
       continue;
@@ -645,7 +738,18 @@ task automatic test_race_var_group();
   tb_check(race_model_mismatches() == 0,
            $sformatf("%0d optimizer model mismatches", race_model_mismatches()));
   opt_readback_on = 1'b0;
-  check_no_fault(0, "reload in a group");
+  check_no_fault(0, name);
+endtask
+
+// Reload live in B1
+task automatic test_race_var_group();
+  race_var_reload("race_var_group", RACE_SETTLE + 4);
+endtask
+
+// Reload live at the boundary that ends A2, 43 cycles ahead of the verdict
+// and the update of V
+task automatic test_race_var_end();
+  race_var_reload("race_var_end", 3 * (RACE_SETTLE + 32 * (RACE_WIN + 1)));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -773,7 +877,7 @@ end
 // Register writes, issued early in a period
 task automatic race_fe_write_range(int c, logic [31:0] value);
   race_wait_cnt(100);
-  apb_write(RACE_FE_RANGE + 12'(4 * c), value);
+  apb_write(BVR_REG_FE_RANGE + 12'(4 * c), value);
   race_fe_min_next[c] = race_fe_code(c, value);
   race_fe_max_next[c] = race_fe_code(c, value >> 16);
 endtask
@@ -782,7 +886,7 @@ task automatic race_fe_write_chan(int c, logic [31:0] value);
   int min;
   int max;
   race_wait_cnt(100);
-  apb_write(RACE_FE_CHAN + 12'(4 * c), value);
+  apb_write(BVR_REG_FE_CHAN + 12'(4 * c), value);
   race_fe_decode(c, 32'd0, value, min, max, race_fe_stuck_next[c], race_fe_stale_next[c]);
 endtask
 
@@ -833,15 +937,15 @@ task automatic test_fe_reset();
   wait_cycles(8);
   for (int c = 0; c < RACE_CHANNELS; c++) begin
     if (!race_fe_mapped(c)) continue;
-    apb_write(RACE_FE_RANGE + 12'(4 * c), 32'h0005_0003);
-    apb_write(RACE_FE_CHAN + 12'(4 * c), 32'h0007_0601);
+    apb_write(BVR_REG_FE_RANGE + 12'(4 * c), 32'h0005_0003);
+    apb_write(BVR_REG_FE_CHAN + 12'(4 * c), 32'h0007_0601);
   end
   wait_periods(2);
   reset_dut(8);
   wait_cycles(8);
 
   for (int c = 0; c < RACE_CHANNELS; c++) begin
-    apb_xfer(1'b0, RACE_FE_RANGE + 12'(4 * c), 32'd0, 4'h0, data, slverr);
+    apb_xfer(1'b0, BVR_REG_FE_RANGE + 12'(4 * c), 32'd0, 4'h0, data, slverr);
     if (!race_fe_mapped(c)) begin
       tb_check(slverr, $sformatf("FE_RANGE %0d is mapped in the six-phase build", c));
     end else begin
@@ -849,7 +953,7 @@ task automatic test_fe_reset();
                $sformatf("FE_RANGE %0d reads 0x%08h, PSLVERR %0d, expected 0x%08h", c, data,
                          slverr, race_fe_range_reset(c)));
     end
-    apb_xfer(1'b0, RACE_FE_CHAN + 12'(4 * c), 32'd0, 4'h0, data, slverr);
+    apb_xfer(1'b0, BVR_REG_FE_CHAN + 12'(4 * c), 32'd0, 4'h0, data, slverr);
     if (!race_fe_mapped(c)) begin
       tb_check(slverr, $sformatf("FE_CHAN %0d is mapped in the six-phase build", c));
     end else begin
@@ -958,8 +1062,10 @@ endtask
   `BVR_TEST(race_store_b) \
   `BVR_TEST(race_store_a) \
   `BVR_TEST(race_store_band) \
+  `BVR_TEST(race_floor_raise_b) \
   `BVR_TEST(race_var_init) \
   `BVR_TEST(race_var_group) \
+  `BVR_TEST(race_var_end) \
   `BVR_TEST(fe_reset) \
   `BVR_TEST(fe_stuck_one) \
   `BVR_TEST(fe_range_vin) \
