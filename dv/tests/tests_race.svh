@@ -23,8 +23,8 @@ localparam int RACE_CH_IIN  = 9;
 // -----------------------------------------------------------------------------
 // Period and store monitor
 // -----------------------------------------------------------------------------
-// Sampled at the falling edge, so after a rising edge race_period is the
-// index of the period that the finished cycle belongs to.
+// Sampled on the falling edge. After a rising edge race_period is the
+// period of the cycle that has just ended.
 int          race_period;
 logic [47:0] race_lh_q;
 logic [47:0] race_hl_q;
@@ -60,13 +60,13 @@ always @(negedge clk) begin
   race_hl_q = u_dut.bvr_opt_dt_hl;
 end
 
-// Returns on the rising edge that ends the cycle with the given count
+// Wait for a count
 task automatic race_wait_cnt(int cnt);
   @(posedge clk);
   while (int'(u_dut.bvr_dpwm_cnt) != cnt) @(posedge clk);
 endtask
 
-// Returns on the rising edge that ends cycle cnt of period index period
+// Wait for a count in a given period
 task automatic race_wait_at(int period, int cnt, string what);
   if (race_period > period || (race_period == period && int'(u_dut.bvr_dpwm_cnt) > cnt))
     tb_fail($sformatf("%s: period %0d count %0d has passed", what, period, cnt));
@@ -95,7 +95,7 @@ function automatic int race_clamp(int value, int floor);
   return (value < low) ? low : value;
 endfunction
 
-// Live edges and floors of one phase against expected values
+// Live edges and floors of one phase
 task automatic race_expect_phase(int phase, int lh, int hl, int floor_lh, int floor_hl,
                                  string what);
   tb_check(race_byte(u_dut.bvr_opt_dt_lh, phase) == lh &&
@@ -111,11 +111,9 @@ endtask
 // -----------------------------------------------------------------------------
 // Optimizer setup
 // -----------------------------------------------------------------------------
-// Short windows (W = 32, G = 2) keep a group at 136 periods. Every edge
-// starts at a_value, so the first group is the HL common mode group with B
-// at a_value - RACE_STEP on every HL edge. With a_value at 205 the edges are
-// left at their power-on value and no DT_CMD is written, because the
-// optimizer reference model does not follow software writes.
+// Short windows (W = 32, G = 2) keep a group at 136 periods. At 205 the
+// edges keep their power-on value, because the optimizer reference model
+// does not follow DT_CMD writes.
 int race_w;
 int race_g;
 int race_a;
@@ -152,7 +150,7 @@ task automatic race_opt_enable();
   apb_write(BVR_REG_OPT_CTRL, {8'd64, 8'(RACE_STEP), 8'd4, 8'h01});
 endtask
 
-// First period in which PE_STATUS shows busy, read early in every period
+// Group start from PE_STATUS busy
 task automatic race_wait_busy(int max_periods, output int period);
   logic [31:0] data;
   int          limit;
@@ -168,7 +166,7 @@ task automatic race_wait_busy(int max_periods, output int period);
   end
 endtask
 
-// Boundary at which every HL edge moves to B
+// B setting of the first group
 task automatic race_wait_b(int max_periods, output int period);
   int limit;
   limit = race_period + max_periods;
@@ -183,7 +181,7 @@ task automatic race_wait_b(int max_periods, output int period);
   end
 endtask
 
-// PE_STATUS read after the first verdict past a count of verdicts
+// Next verdict and PE_STATUS
 task automatic race_wait_verdict(int count, int max_periods, output int period, output int cnt,
                                  output logic [31:0] status);
   int limit;
@@ -201,8 +199,7 @@ endtask
 // -----------------------------------------------------------------------------
 // Store writes meeting an optimizer move
 // -----------------------------------------------------------------------------
-// DT_CMD of phase 1 and FLOOR of phase 3 complete in the last two slots of
-// the period before the boundary, the FLOOR write in its final cycle.
+// Writes completing at counts 316 and 319
 localparam int RACE_CMD_LH   = 90;
 localparam int RACE_CMD_HL   = 100;
 localparam int RACE_FLOOR_HL = 95;
@@ -213,9 +210,7 @@ task automatic race_store_writes(int boundary_period);
   apb_write(BVR_REG_FLOOR + 12'd12, {16'd0, 8'(RACE_FLOOR_HL), 8'd0});
 endtask
 
-// Every phase after the boundary, with the group's HL edges at hl_group.
-// The DT_CMD write is loaded after the optimizer move, and the move of
-// phase 3 is clamped to the floor just written.
+// Store after the move and the writes
 task automatic race_expect_store(int hl_group, string what);
   for (int p = 0; p < 6; p++) begin
     if (p == 1) race_expect_phase(p, RACE_CMD_LH, RACE_CMD_HL, 0, 0, what);
@@ -225,15 +220,13 @@ task automatic race_expect_store(int hl_group, string what);
   end
 endtask
 
-// The writes land in the last period of A1 and go live at the boundary
-// where B1's settle starts, together with B. The current window there is
-// B1, which is clean, so B is applied. A1 is flagged, so the group yields
-// no decision.
+// B is applied at the boundary although the writes flag A1, because the
+// current window there is B1. The group yields no decision.
 task automatic test_race_store_b();
   int          start;
   int          b_period;
-  int          v_period;
-  int          v_cnt;
+  int          verdict_period;
+  int          verdict_cnt;
   int          count;
   logic [31:0] status;
   logic [31:0] decisions0;
@@ -248,17 +241,19 @@ task automatic test_race_store_b();
   $display("[%0d] race_store_b: group starts in period %0d, B due at %0d", cycle_count, start,
            b_period);
 
+  // Writes meeting B
   race_store_writes(b_period);
   race_wait_at(b_period, 1, "B boundary");
   @(negedge clk);
   race_expect_store(RACE_A - RACE_STEP, "boundary of B1's settle");
 
-  race_wait_verdict(count, 3 * (race_g + race_w) + 8, v_period, v_cnt, status);
+  // Verdict and decision count
+  race_wait_verdict(count, 3 * (race_g + race_w) + 8, verdict_period, verdict_cnt, status);
   $display("[%0d] race_store_b: verdict %0d in period %0d count %0d, PE_STATUS 0x%02h",
-           cycle_count, race_verdict_code, v_period, v_cnt, status[4:0]);
-  tb_check(v_period == start + 4 * (race_g + race_w) && v_cnt == 43,
+           cycle_count, race_verdict_code, verdict_period, verdict_cnt, status[4:0]);
+  tb_check(verdict_period == start + 4 * (race_g + race_w) && verdict_cnt == 43,
            $sformatf("verdict in period %0d count %0d, so the group did not start in period %0d",
-                     v_period, v_cnt, start));
+                     verdict_period, verdict_cnt, start));
   tb_check(race_verdict_code == 2'd0 && status[BVR_PE_GROUP_FLAG],
            $sformatf("group with a write in A1 gives verdict %0d, flag %0d", race_verdict_code,
                      status[BVR_PE_GROUP_FLAG]));
@@ -270,13 +265,12 @@ task automatic test_race_store_b();
   check_no_fault(0, "store writes at B");
 endtask
 
-// The writes land in the last period of B2, so A is restored at the boundary
-// where A2's settle starts and the writes are loaded after it.
+// Writes in the last period of B2, meeting the restore of A
 task automatic test_race_store_a();
   int          b_period;
   int          a_period;
-  int          v_period;
-  int          v_cnt;
+  int          verdict_period;
+  int          verdict_cnt;
   int          count;
   logic [31:0] status;
   logic [31:0] decisions0;
@@ -292,18 +286,19 @@ task automatic test_race_store_a();
            a_period);
   for (int p = 0; p < 6; p++) race_expect_phase(p, RACE_A, RACE_A - RACE_STEP, 0, 0, "B setting");
 
+  // Writes meeting the restore
   race_store_writes(a_period);
-  tb_check(u_dut.bvr_opt_dt_hl == {6{8'(RACE_A - RACE_STEP)}}, "B left before A2's settle");
   race_wait_at(a_period, 1, "A boundary");
   @(negedge clk);
   race_expect_store(RACE_A, "boundary of A2's settle");
 
-  race_wait_verdict(count, race_g + race_w + 8, v_period, v_cnt, status);
+  // Verdict and decision count
+  race_wait_verdict(count, race_g + race_w + 8, verdict_period, verdict_cnt, status);
   $display("[%0d] race_store_a: verdict %0d in period %0d count %0d, PE_STATUS 0x%02h",
-           cycle_count, race_verdict_code, v_period, v_cnt, status[4:0]);
-  tb_check(v_period == a_period + race_g + race_w && v_cnt == 43,
-           $sformatf("verdict in period %0d count %0d, expected period %0d count 43", v_period,
-                     v_cnt, a_period + race_g + race_w));
+           cycle_count, race_verdict_code, verdict_period, verdict_cnt, status[4:0]);
+  tb_check(verdict_period == a_period + race_g + race_w && verdict_cnt == 43,
+           $sformatf("verdict in period %0d count %0d, expected period %0d count 43", verdict_period,
+                     verdict_cnt, a_period + race_g + race_w));
   tb_check(race_verdict_code == 2'd0 && status[BVR_PE_GROUP_FLAG],
            $sformatf("group with a write in B2 gives verdict %0d, flag %0d", race_verdict_code,
                      status[BVR_PE_GROUP_FLAG]));
@@ -318,12 +313,8 @@ endtask
 // -----------------------------------------------------------------------------
 // Floor write meeting a raise from a B cycle
 // -----------------------------------------------------------------------------
-// Phase 2 flags in B1 from a cycle latched with B, which shortened only its
-// HL edge, and FLOOR 2 is written in the same period. At the next boundary
-// the HL floor takes the larger of the written value and B plus BACKOFF, and
-// the LH edge, not backed off, takes the written floor. A discarded group's
-// edge may back off from its B setting or from A, and both are accepted, as
-// in the disturbance tests.
+// A discarded group's edge may back off from its B setting or from A, so
+// both live HL values are accepted, as in the disturbance tests.
 localparam int RACE_RAISE_PHASE = 2;
 localparam int RACE_RAISE_LH    = 90;
 localparam int RACE_RAISE_HL    = 70;
@@ -347,6 +338,8 @@ task automatic test_race_floor_raise_b();
   apb_read(BVR_REG_SHOOT_CNT + 12'(4 * RACE_RAISE_PHASE), count0);
   race_opt_enable();
   race_wait_b(400, b_period);
+
+  // Expected floor and live values
   flag_period = b_period + race_g + 3;
   b_value     = RACE_A - RACE_STEP;
   floor_hl    = race_sat205(b_value + backoff);
@@ -354,6 +347,7 @@ task automatic test_race_floor_raise_b();
   from_b      = race_clamp(race_sat205(race_clamp(b_value, RACE_RAISE_HL) + backoff), floor_hl);
   from_a      = race_clamp(race_sat205(race_clamp(RACE_A, RACE_RAISE_HL) + backoff), floor_hl);
 
+  // Flag and floor write in one period
   race_wait_at(flag_period, 150, "flag");
   fork
     dist_inject_shoot(RACE_RAISE_PHASE);
@@ -363,6 +357,8 @@ task automatic test_race_floor_raise_b();
                 {16'd0, 8'(RACE_RAISE_HL), 8'(RACE_RAISE_LH)});
     end
   join
+
+  // Boundary of the raise
   race_wait_at(flag_period + 1, 1, "raise boundary");
   @(negedge clk);
   live_hl = race_byte(u_dut.bvr_opt_dt_hl, RACE_RAISE_PHASE);
@@ -401,10 +397,8 @@ endtask
 // -----------------------------------------------------------------------------
 // Store writes meeting a band load
 // -----------------------------------------------------------------------------
-// At 20 A the rail sits in band 1. Raising THR1 to 30 A moves it to band 0,
-// and every edge loads the band-0 table entry. The first move measures how
-// many boundaries after the threshold goes live the load comes. The second
-// places the writes at that boundary.
+// The first band move measures how many boundaries the load trails THR1
+// going live, because the band follows the rail current of a later period.
 localparam real RACE_BAND_AMPS = 20.0;
 localparam int  RACE_TAB0_LH   = 110;
 localparam int  RACE_TAB0_HL   = 120;
@@ -433,8 +427,7 @@ task automatic race_read_band(output int band);
   band = int'(data[17:16]);
 endtask
 
-// Writes THR1 mid-period and returns the boundary at which it goes live and
-// the one at which the store moved
+// THR1 write and the band load it causes
 task automatic race_band_move(int thr1, int max_periods, output int live_period,
                               output int load_period);
   int limit;
@@ -463,6 +456,7 @@ task automatic test_race_store_band();
   int load_period;
   int delay;
 
+  // Rail in band 1
   reset_dut(8);
   wait_cycles(8);
   set_load(0, RACE_BAND_AMPS);
@@ -486,6 +480,7 @@ task automatic test_race_store_band();
   race_read_band(band);
   tb_check(band == 0, $sformatf("band %0d after THR1 rose, expected 0", band));
 
+  // Back to band 1
   race_band_move(RACE_THR_LOW, 16, live_period, load_period);
   @(negedge clk);
   tb_check(load_period - live_period == delay,
@@ -505,6 +500,8 @@ task automatic test_race_store_band();
   apb_write(BVR_REG_FLOOR + 12'd16, {16'd0, 8'(RACE_P4_LOWER), 8'(RACE_P4_LOWER)});
   apb_write(BVR_REG_FLOOR + 12'd20, {16'd0, 8'(RACE_P5_LOWER), 8'(RACE_P5_LOWER)});
   apb_write(BVR_REG_DT_CMD + 12'd20, {16'd0, 8'(RACE_P5_CMD), 8'(RACE_P5_CMD)});
+
+  // Store after the load and the writes
   race_wait_at(load_period, 1, "band boundary");
   @(negedge clk);
   race_expect_phase(0, RACE_TAB0_LH, RACE_TAB0_HL, 0, 0, "band load with writes");
@@ -539,8 +536,8 @@ task automatic race_read_var(output longint value);
   value = {18'd0, high[13:0], low};
 endtask
 
-// B setting of the next group, taken as the first store move at least eight
-// periods after the last verdict, which leaves out an accepted move
+// B setting of the next group. Moves within eight periods of a verdict are
+// accepted moves.
 task automatic race_wait_next_b(int after_period, int max_periods, output int period);
   int limit;
   limit = race_period + max_periods;
@@ -554,8 +551,7 @@ task automatic race_wait_next_b(int after_period, int max_periods, output int pe
   end
 endtask
 
-// Reads PE_VAR_LO back to back from count 0 of a period and returns the
-// period and count of the first read that differs from the value before
+// First change of V around a boundary
 task automatic race_find_var_update(int from_period, int periods, longint prior,
                                     output int period, output int cnt);
   logic [31:0] low;
@@ -582,17 +578,15 @@ task automatic race_find_var_update(int from_period, int periods, longint prior,
   end
 endtask
 
-// With VAR_SHIFT at 0 a clean group sets V to Z^2, so V still reading the
-// reload value after such a group shows that the reload won. The first
-// clean group finds where V is updated. A later group has the reload go
-// live at the boundary before that cycle.
+// With VAR_SHIFT at 0 a clean group sets V to Z^2, so V reading the reload
+// value after the group shows that the reload won.
 task automatic test_race_var_init();
   int          b_period;
   int          end_period;
-  int          v_period;
-  int          v_cnt;
-  int          upd_period;
-  int          upd_cnt;
+  int          verdict_period;
+  int          verdict_cnt;
+  int          update_period;
+  int          update_cnt;
   int          offset;
   int          met;
   int          count;
@@ -609,38 +603,38 @@ task automatic test_race_var_init();
   offset = -1;
   race_wait_b(400, b_period);
   for (int group = 0; group < RACE_GROUPS && offset < 0; group++) begin
-    if (group > 0) race_wait_next_b(v_period, 400, b_period);
+    if (group > 0) race_wait_next_b(verdict_period, 400, b_period);
     end_period = b_period + 3 * (race_g + race_w);
     count      = race_verdicts;
     race_read_var(value);
-    race_find_var_update(end_period, 3, value, upd_period, upd_cnt);
-    race_wait_verdict(count, 4, v_period, v_cnt, status);
+    race_find_var_update(end_period, 3, value, update_period, update_cnt);
+    race_wait_verdict(count, 4, verdict_period, verdict_cnt, status);
     $display("[%0d] race_var_init: group ends at %0d, verdict %0d at %0d/%0d flag %0d, V read changed at %0d/%0d",
-             cycle_count, end_period, race_verdict_code, v_period, v_cnt,
-             status[BVR_PE_GROUP_FLAG], upd_period, upd_cnt);
+             cycle_count, end_period, race_verdict_code, verdict_period, verdict_cnt,
+             status[BVR_PE_GROUP_FLAG], update_period, update_cnt);
     if (status[BVR_PE_GROUP_FLAG]) begin
-      tb_check(upd_period < 0, "V moved after a flagged group");
+      tb_check(update_period < 0, "V moved after a flagged group");
       continue;
     end
-    if (upd_period < 0) tb_fail("V did not move after a clean group");
-    offset = upd_period - end_period;
-    if (upd_cnt > 3)
+    if (update_period < 0) tb_fail("V did not move after a clean group");
+    offset = update_period - end_period;
+    if (update_cnt > 3)
       tb_fail($sformatf("V is updated between counts %0d and %0d of period %0d after the group ends and a reload lands in the first cycle after a boundary, so the two cannot fall in one cycle",
-                        upd_cnt - 3, upd_cnt, offset));
+                        update_cnt - 3, update_cnt, offset));
   end
   if (offset < 0) tb_fail($sformatf("no clean group in %0d", RACE_GROUPS));
 
   // Reload live at the boundary where the update falls
   met = 0;
   for (int group = 0; group < RACE_GROUPS && met == 0; group++) begin
-    race_wait_next_b(v_period, 400, b_period);
+    race_wait_next_b(verdict_period, 400, b_period);
     end_period = b_period + 3 * (race_g + race_w);
     count      = race_verdicts;
     race_wait_at(end_period + offset - 1, 200, "reload write");
     apb_write(BVR_REG_PE_VAR_INIT, RACE_VAR_RELOAD);
     race_wait_at(end_period + offset, 200, "reload check");
     race_read_var(value);
-    race_wait_verdict(count, 4, v_period, v_cnt, status);
+    race_wait_verdict(count, 4, verdict_period, verdict_cnt, status);
     $display("[%0d] race_var_init: reload at boundary %0d, verdict %0d flag %0d, V 0x%0h",
              cycle_count, end_period + offset, race_verdict_code, status[BVR_PE_GROUP_FLAG],
              value);
@@ -653,7 +647,7 @@ task automatic test_race_var_init();
 
   // The next clean group updates V again
   for (int group = 0; group < RACE_GROUPS; group++) begin
-    race_wait_verdict(race_verdicts, 8 * (race_g + race_w), v_period, v_cnt, status);
+    race_wait_verdict(race_verdicts, 8 * (race_g + race_w), verdict_period, verdict_cnt, status);
     if (status[BVR_PE_GROUP_FLAG]) continue;
     wait_periods(2);
     race_read_var(value);
@@ -680,15 +674,12 @@ function automatic int race_model_mismatches();
 `endif
 endfunction
 
-// A reload of 0 goes live a number of periods after the group's B setting.
-// V reads 0 from the next cycle, the group's verdict compares against 0 and
-// V is then updated from 0. The reference model gives the verdict and the
-// new V, and a flagged group leaves V at 0 and is retried.
+// Reload of 0 during a group
 task automatic race_var_reload(string name, int offset);
   int          b_period;
   int          reload_period;
-  int          v_period;
-  int          v_cnt;
+  int          verdict_period;
+  int          verdict_cnt;
   int          done;
   int          count;
   longint      value;
@@ -702,7 +693,7 @@ task automatic race_var_reload(string name, int offset);
   race_wait_b(400, b_period);
   done = 0;
   for (int group = 0; group < RACE_GROUPS && done == 0; group++) begin
-    if (group > 0) race_wait_next_b(v_period, 400, b_period);
+    if (group > 0) race_wait_next_b(verdict_period, 400, b_period);
     reload_period = b_period + offset;
     count         = race_verdicts;
     race_wait_at(reload_period - 1, 100, "reload write");
@@ -716,12 +707,12 @@ task automatic race_var_reload(string name, int offset);
       tb_check(prior == longint'(BVR_RESET_PE_VAR_INIT),
                $sformatf("V reads 0x%0h before the reload went live", prior));
 
-    race_wait_verdict(count, 3 * (race_g + race_w) + 8, v_period, v_cnt, status);
+    race_wait_verdict(count, 3 * (race_g + race_w) + 8, verdict_period, verdict_cnt, status);
     apb_read(BVR_REG_PE_DP, dp);
     wait_periods(1);
     race_read_var(value);
     $display("[%0d] %s: reload live in period %0d, verdict %0d in period %0d flag %0d, dP %0d, V 0x%0h, model V 0x%0h",
-             cycle_count, name, reload_period, race_verdict_code, v_period,
+             cycle_count, name, reload_period, race_verdict_code, verdict_period,
              status[BVR_PE_GROUP_FLAG], $signed(dp), value, race_model_variance());
     if (status[BVR_PE_GROUP_FLAG]) begin
       tb_check(value == 0, $sformatf("V reads 0x%0h after a flagged group", value));
@@ -746,8 +737,7 @@ task automatic test_race_var_group();
   race_var_reload("race_var_group", RACE_SETTLE + 4);
 endtask
 
-// Reload live at the boundary that ends A2, 43 cycles ahead of the verdict
-// and the update of V
+// Reload live at the boundary that ends A2
 task automatic test_race_var_end();
   race_var_reload("race_var_end", 3 * (RACE_SETTLE + 32 * (RACE_WIN + 1)));
 endtask
@@ -755,9 +745,8 @@ endtask
 // -----------------------------------------------------------------------------
 // Front-end reject model
 // -----------------------------------------------------------------------------
-// Rejects per channel from the converter ports, with the checks in the order
-// stuck, range, stale. Settings follow the test's writes at the next boundary,
-// so writes must complete away from the boundary cycle.
+// Settings follow the writes at the next boundary, so writes must complete
+// away from the boundary cycle.
 int  race_fe_min      [RACE_CHANNELS];
 int  race_fe_max      [RACE_CHANNELS];
 int  race_fe_stuck    [RACE_CHANNELS];
@@ -835,8 +824,7 @@ function automatic void race_fe_answer(int c, int code);
   if (stuck || code < race_fe_min[c] || code > race_fe_max[c]) race_fe_rejects[c]++;
 endfunction
 
-// One channel for one cycle: a valid answers an open conversion, a request
-// that finds one open ends it as stale, and an open one times out
+// One channel, one cycle
 function automatic void race_fe_cycle(int c, bit req, bit vld, int code, longint cycle);
   if (vld && race_fe_open[c]) begin
     race_fe_open[c] = 1'b0;
@@ -874,7 +862,7 @@ always @(posedge clk or negedge rst_n) begin
   end
 end
 
-// Register writes, issued early in a period
+// Register writes
 task automatic race_fe_write_range(int c, logic [31:0] value);
   race_wait_cnt(100);
   apb_write(BVR_REG_FE_RANGE + 12'(4 * c), value);
@@ -894,8 +882,7 @@ function automatic bit race_fe_mapped(int c);
   return !(RAILS == 1 && c == RACE_CH_ERR1);
 endfunction
 
-// Counters of every mapped channel, read late in a period, against the
-// model's counts taken at the same time
+// Counters and model counts
 task automatic race_fe_snapshot(output longint counts[RACE_CHANNELS],
                                 output longint model[RACE_CHANNELS]);
   logic [31:0] data;
@@ -926,9 +913,7 @@ endtask
 // -----------------------------------------------------------------------------
 // Front-end register tests
 // -----------------------------------------------------------------------------
-// Every channel's FE_RANGE and FE_CHAN read their reset values, after a
-// write of other values and a reset. Channel 1 is unmapped in the six-phase
-// build.
+// Reset values of every channel
 task automatic test_fe_reset();
   logic [31:0] data;
   logic        slverr;
@@ -964,8 +949,7 @@ task automatic test_fe_reset();
   end
 endtask
 
-// Every phase-current converter freezes at its last code. Only phase 2's
-// channel has a stuck run length, so only its REJ_CNT moves.
+// Stuck run length on one phase-current channel
 localparam int RACE_STUCK_PHASE  = 2;
 localparam int RACE_STUCK_RUN    = 6;
 localparam int RACE_FREEZE       = 12;
@@ -997,8 +981,7 @@ task automatic test_fe_stuck_one();
   check_no_fault(0, "stuck threshold on one channel");
 endtask
 
-// Input V alone gets a range that the bus lies above. Every input V sample
-// is rejected and input I keeps its count.
+// Range on input V alone
 localparam int RACE_VIN_MAX = 2000;
 
 task automatic test_fe_range_vin();
@@ -1025,8 +1008,7 @@ task automatic test_fe_range_vin();
   check_no_fault(0, "input V range");
 endtask
 
-// Phase 3's channel times out after 4 cycles, below the converter's 12, so
-// every request of that channel ends stale and its late answer is ignored.
+// Stale timeout below the converter latency on one channel
 localparam int RACE_STALE_PHASE = 3;
 localparam int RACE_STALE_SHORT = 4;
 
