@@ -406,6 +406,7 @@ localparam int  RACE_TAB1_LH   = 90;
 localparam int  RACE_TAB1_HL   = 100;
 localparam int  RACE_THR_LOW   = 150;
 localparam int  RACE_THR_HIGH  = 300;
+localparam int  RACE_THR_ABORT = 400;
 
 
 localparam int RACE_P1_LH     = 60;
@@ -418,7 +419,7 @@ localparam int RACE_P5_LOWER  = 30;
 localparam int RACE_P5_CMD    = 40;
 
 function automatic logic [31:0] race_thr(int thr1);
-  return {3'd0, 13'd350, 3'd0, 13'(thr1)};
+  return {3'd0, 13'd450, 3'd0, 13'(thr1)};
 endfunction
 
 task automatic race_read_band(output int band);
@@ -517,6 +518,66 @@ task automatic test_race_store_band();
   race_read_band(band);
   tb_check(band == 0, $sformatf("band %0d after the race, expected 0", band));
   check_no_fault(0, "band load with writes");
+endtask
+
+// A band change in B1 aborts the group. At its boundary A is restored, the
+// band-0 entries are loaded over it, and the writes are loaded last.
+localparam int RACE_ABORT_FLOOR = 130;
+
+task automatic test_race_store_abort();
+  int          b_period;
+  int          live_period;
+  int          load_period;
+  int          delay;
+  int          count;
+  logic [31:0] decisions0;
+  logic [31:0] decisions1;
+
+  race_opt_setup(4, RACE_A);
+  apb_write(BVR_REG_DT_TABLE, {16'd0, 8'(RACE_TAB0_HL), 8'(RACE_TAB0_LH)});
+  apb_write(BVR_REG_DT_TABLE + 12'd4, {16'd0, 8'(RACE_A), 8'(RACE_A)});
+
+  // Delay from the threshold going live to the load
+  race_band_move(RACE_THR_ABORT, 16, live_period, load_period);
+  delay = load_period - live_period;
+  race_band_move(RACE_THR_LOW, 16, live_period, load_period);
+  tb_check(load_period - live_period == delay,
+           $sformatf("band loads %0d and %0d boundaries after THR1 went live", delay,
+                     load_period - live_period));
+  wait_periods(2);
+  for (int p = 0; p < 6; p++) race_expect_phase(p, RACE_A, RACE_A, 0, 0, "band 1 before the group");
+
+  // Group with B applied
+  apb_read(BVR_REG_OPT_DECISIONS, decisions0);
+  count = race_verdicts;
+  race_opt_enable();
+  race_wait_b(400, b_period);
+
+  // Band change and writes at one boundary in B1
+  load_period = b_period + race_g + 4;
+  race_wait_at(load_period - delay - 1, 100, "threshold write");
+  apb_write(rail_reg(0, BVR_RREG_BAND_THR01), race_thr(RACE_THR_ABORT));
+  race_wait_at(load_period - 1, race_issue_cnt(BVR_PERIOD_CYCLES - 4), "abort writes");
+  apb_write(BVR_REG_DT_CMD + 12'd4, {16'd0, 8'(RACE_CMD_HL), 8'(RACE_CMD_LH)});
+  apb_write(BVR_REG_FLOOR + 12'd12, {16'd0, 8'(RACE_ABORT_FLOOR), 8'd0});
+  race_wait_at(load_period, 1, "abort boundary");
+  @(negedge clk);
+  for (int p = 0; p < 6; p++) begin
+    if (p == 1) race_expect_phase(p, RACE_CMD_LH, RACE_CMD_HL, 0, 0, "abort with writes");
+    else if (p == 3)
+      race_expect_phase(p, RACE_TAB0_LH, race_clamp(RACE_TAB0_HL, RACE_ABORT_FLOOR), 0,
+                        RACE_ABORT_FLOOR, "abort with writes");
+    else race_expect_phase(p, RACE_TAB0_LH, RACE_TAB0_HL, 0, 0, "abort with writes");
+  end
+
+  // No verdict where the aborted group would end
+  race_wait_at(b_period + 3 * (race_g + race_w), 100, "end of the aborted group");
+  apb_read(BVR_REG_OPT_DECISIONS, decisions1);
+  tb_check(decisions1[15:0] == decisions0[15:0],
+           $sformatf("OPT_DECISIONS moves from %0d to %0d", decisions0[15:0], decisions1[15:0]));
+  tb_check(race_verdicts == count || race_verdict_code == 2'd0,
+           $sformatf("verdict %0d after an abort", race_verdict_code));
+  check_no_fault(0, "abort with writes");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1045,6 +1106,7 @@ endtask
   `BVR_TEST(race_store_a) \
   `BVR_TEST(race_store_band) \
   `BVR_TEST(race_floor_raise_b) \
+  `BVR_TEST(race_store_abort) \
   `BVR_TEST(race_var_init) \
   `BVR_TEST(race_var_group) \
   `BVR_TEST(race_var_end) \
