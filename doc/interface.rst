@@ -799,8 +799,10 @@ Store loads at one boundary       ``DT_CMD`` and ``FLOOR`` writes meeting an opt
                                   cycle ran with plus ``BACKOFF`` (section 9). The live value
                                   is clamped to the written floor, backed off by ``BACKOFF``
                                   and clamped to the new floor.
-``PE_VAR_INIT`` and ``V``         When the reload and a clean group's update of ``V`` fall in
-                                  one cycle, the reload wins and ``V`` reads ``VAR_INIT``.
+``PE_VAR_INIT`` and ``V``         The two never fall in one cycle. The reload acts in the first
+                                  cycle after a boundary, and a clean group updates ``V`` 43 to
+                                  46 cycles after the boundary that ends A2. A reload that goes
+                                  live at that boundary is the old ``V`` of the update.
 ================================  ============================================================
 
 12.3 Map
