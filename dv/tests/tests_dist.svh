@@ -449,6 +449,7 @@ int          dist_b_applies;
 int          dist_verdict_count;
 int          dist_decided;
 int          dist_flagged;
+int          dist_flag_decided;
 int          dist_no_verdict;
 int          dist_accepts;
 int          dist_retries;
@@ -468,6 +469,7 @@ task automatic dist_watch_clear();
   dist_verdict_count       = 0;
   dist_decided             = 0;
   dist_flagged             = 0;
+  dist_flag_decided        = 0;
   dist_no_verdict          = 0;
   dist_accepts             = 0;
   dist_retries             = 0;
@@ -596,6 +598,7 @@ task automatic dist_on_verdict(dist_verdict_t verdict);
   apb_read(BVR_REG_OPT_DECISIONS, after);
   if (flagged) begin
     dist_flagged++;
+    if (verdict.code != 2'd0 || after[15:0] != dist_dec_before[15:0]) dist_flag_decided++;
     tb_check(verdict.code == 2'd0,
              $sformatf("verdict %0d taken on a flagged window (group from period %0d)",
                        verdict.code, g0));
@@ -919,17 +922,38 @@ endtask
 // -----------------------------------------------------------------------------
 localparam int DIST_CONV_HOLD    = 20_000;
 localparam int DIST_CONV_LIMIT   = 1_500_000;
+localparam int DIST_CONV_POLL    = 100;
 localparam int DIST_MEASURE      = 2_000;
+localparam int DIST_STUCK_GROUPS = 3;
 
-// Runs the optimizer to convergence plus a 20 ms hold, then takes the
-// disturbance away, freezes the dead times and averages the plant's input
-// power at the nominal load.
-task automatic dist_converge(dist_mix_t mix, real amps, output real watts, output bit converged,
-                             output int periods);
+typedef struct {
+  bit  converged;
+  int  conv_periods;
+  int  decisions;
+  int  reg_decisions;
+  int  flagged;
+  int  flag_decided;
+  int  dt_low;
+  int  margin;
+  int  status_drops;
+  bit  trim_settled;
+  real watts;
+  real excess_pct;
+} dist_conv_t;
+
+// The stuck episode starts a few groups after OPT_EN, because common mode
+// can converge within a few tens of groups and the episode must fall before
+// convergence is taken.
+task automatic dist_converge(dist_mix_t mix, real amps, output dist_conv_t run);
   logic [31:0] data;
   bit          stuck_done;
-  real         sum;
+  int          enabled_period;
+  int          conv_period;
+  real         pin_sum;
+  real         loss_sum;
+  real         loss_min;
 
+  // Start and disturbance
   dist_start(amps);
   dist_read_config();
   if (mix.outliers) begin
@@ -946,73 +970,112 @@ task automatic dist_converge(dist_mix_t mix, real amps, output real watts, outpu
     join_none
   end
   dist_opt_enable();
+  enabled_period = dist_period;
 
-  converged  = 1'b0;
-  stuck_done = 1'b0;
-  periods    = 0;
-  while (periods < DIST_CONV_LIMIT) begin
-    wait_periods(100);
-    periods += 100;
+  // Run to convergence
+  run            = '{default: 0};
+  run.margin     = 1 << 20;
+  stuck_done     = !mix.stuck;
+  conv_period    = -1;
+  while (dist_period - enabled_period < DIST_CONV_LIMIT) begin
+    wait_periods(DIST_CONV_POLL);
     if (rail_state(0) != BVR_RAIL_REGULATE) tb_fail("rail left REGULATE while converging");
-    if (mix.stuck && !stuck_done && periods >= 10 * dist_group_periods()) begin
+    if (!stuck_done && dist_verdict_count + dist_no_verdict >= DIST_STUCK_GROUPS) begin
       dist_stuck_episode(2 * dist_group_periods());
-      periods += 3 * dist_group_periods();
       stuck_done = 1'b1;
     end
     apb_read(BVR_REG_OPT_STATUS, data);
-    if (data[0]) begin
-      converged = 1'b1;
+    if (data[BVR_OPT_CONVERGED_LSB] && stuck_done) begin
+      conv_period = dist_period;
       break;
     end
   end
-  $display("[%0d] %s: converged %0d after %0d periods, %0d decisions", cycle_count,
-           dist_mix_name(mix), converged, periods, dist_decided);
-  wait_periods(DIST_CONV_HOLD);
+  run.converged    = conv_period >= 0;
+  run.conv_periods = (conv_period >= 0) ? conv_period - enabled_period : dist_period - enabled_period;
+  run.decisions    = dist_decided;
+  apb_read(BVR_REG_OPT_DECISIONS, data);
+  run.reg_decisions = int'(data[15:0]);
+  $display("[%0d] %s: converged %0d after %0d periods, %0d decisions (OPT_DECISIONS %0d), %0d flagged groups",
+           cycle_count, dist_mix_name(mix), run.converged, run.conv_periods, run.decisions,
+           run.reg_decisions, dist_flagged);
+
+  // Hold with the disturbance still applied. CONVERGED must stay set through
+  // tracking, because nothing in this run resets the group state.
+  for (int n = 0; n < DIST_CONV_HOLD / DIST_CONV_POLL; n++) begin
+    wait_periods(DIST_CONV_POLL);
+    if (rail_state(0) != BVR_RAIL_REGULATE) tb_fail("rail left REGULATE in the hold");
+    apb_read(BVR_REG_OPT_STATUS, data);
+    if (run.converged && !data[BVR_OPT_CONVERGED_LSB]) run.status_drops++;
+  end
+  run.trim_settled = data[BVR_OPT_TRIM_SETTLED_LSB];
+  tb_check(run.status_drops == 0,
+           $sformatf("%s: CONVERGED read clear %0d times in the hold", dist_mix_name(mix),
+                     run.status_drops));
   dist_ramp_on = 1'b0;
   dist_watch_stop();
   dist_summary({"converge", dist_mix_name(mix)});
+  run.flagged      = dist_flagged;
+  run.flag_decided = dist_flag_decided;
+  run.dt_low       = dist_dt_low;
+  run.margin       = dist_margin_min;
 
-  // Freeze at the converged setting, which the optimizer holds as A
+  // Freeze at A and measure without the disturbance
   dist_remove(amps);
   apb_write(BVR_REG_OPT_CTRL, 32'h4010_0400);
   wait_periods(400);
   for (int p = 0; p < 6; p++) begin
     apb_read(BVR_REG_DT_LIVE + 12'(4 * p), data);
-    $display("%s: phase %0d converged DT_LH %0d DT_HL %0d ticks", dist_mix_name(mix), p,
-             data[7:0], data[15:8]);
+    $display("%s: phase %0d converged DT_LH %0d (best %0d) DT_HL %0d (best %0d) ticks, floors %0d/%0d",
+             dist_mix_name(mix), p, data[7:0], u_plant.dt_best(p, 1'b0, amps, 6), data[15:8],
+             u_plant.dt_best(p, 1'b1, amps, 6), data[23:16], data[31:24]);
   end
-  sum = 0.0;
+  pin_sum  = 0.0;
+  loss_sum = 0.0;
   for (int i = 0; i < DIST_MEASURE; i++) begin
     wait_periods(1);
-    sum += u_plant.pin;
+    pin_sum  += u_plant.pin;
+    loss_sum += u_plant.dt_loss_seen(0, amps, 6);
   end
-  watts = sum / real'(DIST_MEASURE);
+  loss_min       = u_plant.dt_loss_min(0, amps, 6);
+  run.watts      = pin_sum / real'(DIST_MEASURE);
+  run.excess_pct = 100.0 * (loss_sum / real'(DIST_MEASURE) - loss_min) /
+                   (run.watts - loss_sum / real'(DIST_MEASURE) + loss_min);
   check_no_fault(0, "converged power");
 endtask
 
-task automatic run_dist_long(string name, dist_mix_t mix, real amps);
-  dist_mix_t none = '{default: 1'b0};
-  real       base;
-  real       disturbed;
-  real       worse;
-  bit        conv_base;
-  bit        conv_dist;
-  int        periods_base;
-  int        periods_dist;
+task automatic dist_show_run(string name, string what, dist_conv_t run);
+  $display("RUN %s %s: converged %0d after %.1f ms, %0d decisions (OPT_DECISIONS %0d), %0d flagged groups, %0d decided on a flagged window, %0d dead times below floor, smallest margin %0d ticks, CONVERGED cleared %0d times in the hold, TRIM_SETTLED %0d, power %.4f W, %.3f %% above the grid minimum",
+           name, what, run.converged, 1.0e-3 * real'(run.conv_periods), run.decisions,
+           run.reg_decisions, run.flagged, run.flag_decided, run.dt_low, run.margin,
+           run.status_drops, run.trim_settled, run.watts, run.excess_pct);
+endtask
 
-  // Without a converged baseline there is nothing to compare against
-  dist_converge(none, amps, base, conv_base, periods_base);
-  if (!conv_base) begin
-    $display("RESULT %s load_a=%.0f base_w=%.4f disturbed_w=none worse_pct=none converged=0/- periods=%0d/-",
-             name, amps, base, periods_base);
+// The baseline converges undisturbed from reset at the same load. Both runs
+// are measured the same way, so the difference is where the optimizer left
+// the dead times.
+task automatic run_dist_long(string name, dist_mix_t mix, real amps);
+  dist_mix_t  none = '{default: 1'b0};
+  dist_conv_t base;
+  dist_conv_t disturbed;
+  real        worse;
+
+  dist_converge(none, amps, base);
+  dist_show_run(name, "baseline", base);
+  if (!base.converged) begin
+    $display("RESULT %s load_a=%.0f base_w=%.4f disturbed_w=none worse_pct=none converged=0/-",
+             name, amps, base.watts);
     tb_fail($sformatf("%s: no convergence without the disturbance in %0d periods", name,
-                      periods_base));
+                      base.conv_periods));
   end
-  dist_converge(mix, amps, disturbed, conv_dist, periods_dist);
-  worse = 100.0 * (disturbed - base) / base;
-  $display("RESULT %s load_a=%.0f base_w=%.4f disturbed_w=%.4f worse_pct=%.4f converged=%0d/%0d periods=%0d/%0d",
-           name, amps, base, disturbed, worse, conv_base, conv_dist, periods_base, periods_dist);
-  tb_check(conv_dist, $sformatf("%s: no convergence with the disturbance", name));
+
+  dist_converge(mix, amps, disturbed);
+  dist_show_run(name, "disturbed", disturbed);
+  worse = 100.0 * (disturbed.watts - base.watts) / base.watts;
+  $display("RESULT %s load_a=%.0f base_w=%.4f disturbed_w=%.4f worse_pct=%.4f converged=%0d/%0d conv_ms=%.1f/%.1f decisions=%0d/%0d flag_decided=%0d dt_low=%0d",
+           name, amps, base.watts, disturbed.watts, worse, base.converged, disturbed.converged,
+           1.0e-3 * real'(base.conv_periods), 1.0e-3 * real'(disturbed.conv_periods),
+           base.decisions, disturbed.decisions, disturbed.flag_decided, disturbed.dt_low);
+  tb_check(disturbed.converged, $sformatf("%s: no convergence with the disturbance", name));
   tb_check(worse < DIST_WORSE_PCT,
            $sformatf("%s: converged power %.4f%% worse, limit %.1f%%", name, worse,
                      DIST_WORSE_PCT));
