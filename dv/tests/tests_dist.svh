@@ -973,10 +973,9 @@ task automatic dist_converge(dist_mix_t mix, real amps, output dist_conv_t run);
   enabled_period = dist_period;
 
   // Run to convergence
-  run            = '{default: 0};
-  run.margin     = 1 << 20;
-  stuck_done     = !mix.stuck;
-  conv_period    = -1;
+  run         = '{default: 0};
+  stuck_done  = !mix.stuck;
+  conv_period = -1;
   while (dist_period - enabled_period < DIST_CONV_LIMIT) begin
     wait_periods(DIST_CONV_POLL);
     if (rail_state(0) != BVR_RAIL_REGULATE) tb_fail("rail left REGULATE while converging");
