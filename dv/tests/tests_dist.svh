@@ -1078,6 +1078,7 @@ task automatic run_dist_long(string name, dist_mix_t mix, real amps);
   tb_check(worse < DIST_WORSE_PCT,
            $sformatf("%s: converged power %.4f%% worse, limit %.1f%%", name, worse,
                      DIST_WORSE_PCT));
+  opt_check_model(name);
 endtask
 
 function automatic real dist_long_amps();
