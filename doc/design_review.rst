@@ -49,10 +49,9 @@ The table below lists the findings.
      - High
      - Only a rail state change or soft start flags a window. A rail off or in
        fault for the whole window is masked and gets no optimizer turn.
-     - ``4p2 opt_rail_b_off`` and ``4p2 opt_rail_b_fault`` (rail A decides
-       on four clean groups and rail B gets no turn), ``unit-pwrest
-       pwrest_rails``, ``unit-dtopt dtopt_rails``. The same tests run to
-       convergence outside CI and do not yet converge (see the known issues).
+     - ``4p2 opt_rail_b_off`` and ``4p2 opt_rail_b_fault`` (rail A converges
+       in 18 decisions with no flagged window and rail B gets no turn),
+       ``unit-pwrest pwrest_rails``, ``unit-dtopt dtopt_rails``
    * - DR-04
      - An APB read in the first cycle after reset release falls inside the
        synchronized internal reset and returns zero.
@@ -120,10 +119,10 @@ The table below lists the findings.
      - A small start step near 205 ticks gives only inconclusive verdicts and
        the dead times never leave the power-on setting.
      - Medium
-     - Inconclusive verdicts double the step until the first accept or
-       reversal. R counts from the first reversal.
-     - ``unit-dtopt dtopt_double``, ``6p opt_conv_20a`` (seed 61 in CI,
-       seeds 63, 65 and 67 under ``make long``)
+     - Inconclusive verdicts double the step until the first reversal
+       (DR-27). R counts from the first reversal.
+     - ``unit-dtopt dtopt_double``, ``6p opt_conv_20a`` (seeds 61, 63 and 65
+       in CI, 67 and 69 under ``make long``)
    * - DR-13
      - Short CI windows change the statistics, and 1.5 s runs do not fit CI.
      - Medium
@@ -131,7 +130,8 @@ The table below lists the findings.
        20 ms hold. The full runs have their own target.
      - ``6p opt_conv_20a`` and ``6p opt_conv_60a`` run in CI at W = 256 and
        G = 8 until convergence plus 20 ms. ``make long`` runs the 1.5 s
-       versions and the disturbance runs.
+       versions (``6p opt_conv_20a_full``, ``_60a_full``) and the
+       disturbance runs (``6p dist_long_*``).
    * - DR-14
      - The error ADC freezes at a nonzero code but keeps answering. The
        compensator integrates the frozen error, the duty climbs and OV never

@@ -102,7 +102,7 @@ written under `build/`.
 | `test`    | Builds `tb_top` for both builds and every unit testbench, then runs every listed test. Builds and runs share the `JOBS` slots, and the work with the longest remaining path starts first, from `dv/tests/durations.txt`. Verdicts are written to `build/test/results.txt`. | yes |
 | `mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL, rebuilds only the objects the change reached, and runs the row's tests until one fails. | yes |
 | `ci`      | Runs `lint`, `elab`, `test` and `mutants` in that order and stops at the first failure. The mutant baseline is taken from the passes of `test`. | yes |
-| `long`    | Runs the 1.5 s convergence runs, further seeds and the disturbance runs of `dv/tests/long/list.txt`. An empty list fails. | no |
+| `long`    | Runs the 1.5 s convergence runs, further seeds and the disturbance runs of `dv/tests/long/list.txt`. An empty list fails. A 1.5 s run takes about 100 minutes. | no |
 | `synth`   | Synthesizes both builds on ASAP7 with the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, times the netlist with OpenSTA at the slow corner (`syn/sta.tcl`) and prints one verdict line per build. Fails on a missing figure, an unconstrained port or negative slack. | no |
 | `clean`   | Removes `build/`. | no |
 
@@ -183,9 +183,10 @@ coefficient bank). Each names the test that measured it.
 | Same step with perturbation running, 50 to 20 A | within 30 mV | 16.6 mV overshoot | `6p load_step_opt` |
 | Same step with three phases (documented check) | none | 18.6 mV droop, 60.4 mV overshoot | `6p shed_step` |
 | Steady regulation at 0.6, 0.8 and 1.0 V, 0 to 90 A | +-10 mV | within +-1.9 mV | `6p regulate_600`, `_800`, `_1000` |
-| Input power above the grid minimum at 20 A, 140 ms after `OPT_EN` | within 0.2% within 1.5 s | 0.130%, 130 decisions, convergence not reported | `6p opt_conv_20a` |
-| Input power above the grid minimum at 60 A, 140 ms after `OPT_EN` | within 0.2% within 1.5 s | 0.124%, 130 decisions, convergence not reported | `6p opt_conv_60a` |
-| Optimizer reference model against the dead times at the gates, both runs above | no mismatch | 0 mismatches over 1,647,230 edge periods each | `6p opt_conv_20a`, `_60a` (`+OPT_REF`) |
+| Input power above the grid minimum at 20 A over the 20 ms after convergence | within 0.2% within 1.5 s | 0.102%, converged 21.1 ms after `OPT_EN` (18 decisions) | `6p opt_conv_20a` seed 61 |
+| Same, seeds 63 and 65 | as above | 0.101% at 27.0 ms (24 decisions), 0.109% at 21.1 ms (18) | `6p opt_conv_20a` seeds 63, 65 |
+| Same at 60 A | within 0.2% within 1.5 s | 0.128%, converged 21.4 ms after `OPT_EN` (18 decisions) | `6p opt_conv_60a` seed 62 |
+| Optimizer reference model against the dead times at the gates and `OPT_STATUS`, runs above | no mismatch | 0 mismatches over 456,156 to 532,182 edge periods and 2,569 to 2,934 status reads each | `6p opt_conv_20a`, `_60a` (`+OPT_REF`) |
 | Dead time below its floor under outliers, stuck input ADC, load toggle, ripple and ramps | never | never (smallest margin 0 ticks) | `6p dist_outliers`, `_stuck_iin`, `_toggle`, `_ripple`, `_ramp`, `_combined` |
 | Residue of dP over 12 groups on a linear load ramp | unbiased | mean 1,028 against a spread of 2,481 (converter noise alone 1,326) | `6p opt_load_ramp` |
 | Restart 1 ms after a fault at 0.8 V and 0.1 A, output left charged | within 30 mV, no fault, current above -5 A | 0.7319 to 0.8004 V, -4.58 A lowest | `6p restart_800` |
@@ -200,8 +201,17 @@ coefficient bank). Each names the test that measured it.
 The grid minimum is the present input power less the dead-time loss of the
 plant's loss model at the dead times seen at the gates, plus the lowest loss
 of every edge over 10 to 205 ticks. The excess is therefore a model figure.
-The 1.5 s runs and the disturbance runs to convergence (`make long`) have not
-been run to completion, so the 0.3% disturbance target is not measured.
+A rail reports converged once both common-mode groups have converged, and
+per-phase trim then runs as tracking. The runs of `make long` listed below
+were made once on the present design, outside CI.
+
+| Quantity | Target | Measured | Test |
+|---|---|---|---|
+| Input power above the grid minimum 1.5 s after `OPT_EN`, 20 A | within 0.2% | 0.129%, 1,415 decisions, every trim group converged at once in 77% of status reads after 122 ms | `6p opt_conv_20a_full` |
+| Same at 60 A | within 0.2% | 0.203%, 1,415 decisions (0.128% 20 ms after convergence) | `6p opt_conv_60a_full` |
+| Converged power against an undisturbed run at 20 A, each disturbance alone | worse by under 0.3% | outliers 0.00%, stuck input ADC +0.07%, load toggle -0.07%, ripple +0.31%, ramp +2.57% | `6p dist_long_outliers`, `_stuck_iin`, `_toggle`, `_ripple`, `_ramp` |
+| Same with outliers, stuck ADC, toggle and ripple combined | worse by under 0.3% | +0.50% | `6p dist_long_combined` |
+| Dead time below its floor, decision on a flagged window, in the six runs above | never | never | `6p dist_long_*` |
 
 ### 6.2 4+2 build
 
@@ -219,6 +229,8 @@ steps, so they are documented checks.
 | Rail left regulating during a fault on the other rail | +-10 mV | within 1.7 mV of 0.8 V and 1.0 V | `4p2 fault_one_rail` |
 | Phase-current requests answered, rail A at 0.6 V on three phases, rail B at 1.0 V | every one, none stale | 600 of 600 per switching phase in 300 periods, no reject | `4p2 regulate_two` |
 | Scaled error with one phase, rail A and rail B | K = 21 and 11 | exact over 2,168 and 1,084 samples | `4p2 scale_one` |
+| Both rails optimized (A at 20 A, B at 10 A), input power over the 20 ms after both converged | within 0.2% | rail A converged at 48.9 ms (43 decisions), rail B at 50.2 ms (44), 0.158%, 0 flagged groups | `4p2 opt_conv_two` (`make long`) |
+| Rail A converging with rail B off, and with rail B in fault (DR-03) | no window flagged by rail B | converged at 20.2 and 21.5 ms (18 decisions), 0.142% and 0.144%, 0 flagged windows | `4p2 opt_rail_b_off`, `_fault` |
 
 ### 6.3 Synthesis
 
@@ -230,107 +242,104 @@ set up.
 
 | Build | Cells | Flops | Worst setup slack | Total negative slack |
 |---|---|---|---|---|
-| `bvr_vrc_6p` | 68,767 | 8,593 | +915.9 ps | 0 ps |
-| `bvr_vrc_4p2` | 77,937 | 9,929 | +932.3 ps | 0 ps |
-
-These figures were measured before the dead-time store gained its per-phase
-records of the cycle in flight, which charge each shoot-through event to the
-cycle that produced it. Those records hold about 336 flops more, and
-`make synth` has not been run since.
+| `bvr_vrc_6p` | 72,483 | 9,310 | +902.2 ps | 0 ps |
+| `bvr_vrc_4p2` | 82,855 | 10,714 | +936.2 ps | 0 ps |
 
 ## 7 Known Issues
 
 The tests named below fail and are listed in `dv/tests/known_failures.txt`,
 so that `make test` reports them without failing. Each line gives the reason.
 
-- `6p opt_conv_20a` and `6p opt_conv_60a` fail because neither run reports
-  convergence within the CI limit of 120 ms after `OPT_EN`. One decision takes
-  1,058 periods, so 120 ms allows about 113 decisions. With the reset values
-  (`CONV_R` = 4, start step 16, maximum step 64) a count of the specified
-  rules on a noiseless plant, made by a script kept outside the repository,
-  gives 66 decisions when every edge shares one optimum and
-  126 with the plant's spread of optima, because the rail reports converged
-  only when all 12 trim groups have converged at once. A limit that covers the
-  noisy runs would take each test past 11 minutes of wall time. The input
-  power held over the 20 ms after the run is 0.130% above the grid minimum
-  at 20 A and 0.124% at 60 A, inside the 0.2% target, but the target asks
-  for settled power and the optimizer has not reported convergence. Edges that reach shoot-through in the plant
-  end with their floors at 18 to 21 ticks against a best of 12 to 15. The
-  1.5 s runs under `make long` have not been run to completion.
+- `6p restart_1000` fails. Restarting into a charged output at 1.0 V and
+  0.1 A, the lowest phase current is -5.48 A against a -5 A limit, and the
+  start from 0 V earlier in the same test reaches -5.46 A. The preset is not
+  the cause, because the lowest current up to REGULATE is -3.68 A. In
+  regulation the output sits on the boundary between two error codes
+  (0.9990 V), the code toggles by one on the ripple, and the reset bank moves
+  the duty by up to 516 ticks for one code. Each update reaches only the
+  phase that latches it next, and bursts of these moves 5 to 20 periods into
+  REGULATE take the worst valley below -5 A. A reset bank with a complex pole
+  pair (`A1`, `A2`, `A3` = 9, -7, 2, `SHIFT` = 2) brings the test to -4.17 A
+  with a 22.2 mV load step, but it lowers the phase margin of the 4+2 build's
+  two-phase rail from 41 to 23 degrees, so `4p2 fault_one_rail` then sees
+  rail B at 1.050 V, and `6p fault_uv` latches ERR_FROZEN together with UV.
+  The bank stays unchanged until each build has its own reset bank.
+- `6p race_var_init` fails because the case it sets up cannot occur. A
+  `PE_VAR_INIT` reload acts in the first cycle after a boundary and a clean
+  group updates `V` 43 to 46 cycles after one, so the two never meet. The
+  Interface Specification now says so, and `6p race_var_end` covers the
+  nearest case (reload live at the boundary that ends A2) against the
+  reference model.
+- The disturbance runs of `make long` miss the 0.3% target in three of six
+  cases. The LH loss at 20 A is only diode conduction, so a 16-tick
+  common-mode LH step changes input power by about 0.04%, close to the
+  significance test. Under 150 mV of input ripple one false accept carries
+  common-mode LH from 18 to 125 ticks (0.31% worse than the undisturbed run,
+  `6p dist_long_ripple`). With every disturbance combined, a false A-better
+  verdict on the first LH move leaves LH at 200 ticks (0.50%,
+  `6p dist_long_combined`). A load that ramps between 18 and 30 A at 1 A per
+  window turns round inside A-B-B-A groups, which the contrast does not
+  cancel, and the load-delta flag (2 A per window) does not see it. Common
+  mode then converges after 242 decisions with HL at 189 and LH at 101 ticks
+  (2.57%, `6p dist_long_ramp`). No run put a dead time below its floor or
+  decided on a flagged window. The load toggle (20 to 25 A) never makes the
+  load-delta flag certain, so that flag source is not exercised at the top
+  level.
+- `6p opt_conv_60a_full` (`make long`) misses the 0.2% target. Input power
+  1.5 s after `OPT_EN` is 0.203% above the grid minimum, against 0.128%
+  20 ms after convergence. Trim moves one edge of one phase, so near
+  the optimum its effect on input power is close to the estimator's noise. A
+  trim group that meets only inconclusive verdicts doubles its step to
+  `MAX_STEP` (64), and one false accept at that step left DT_LH of phase 3 at
+  86 ticks (best 14, 0.079% of input power). Smaller steps after it cannot
+  pass the significance test, so the edge stays there. The 20 A run shows the
+  same on phase 1 (82 ticks, 0.033%) and still passes at 0.129%. A smaller
+  step limit for trim than for common mode would bound this and has not been
+  tried. `OPT_STATUS.TRIM_SETTLED` is set in these runs from about 120 ms on,
+  but the runs of the reference model end before it sets, so the model has
+  compared that bit only while clear.
+- Edges that reach shoot-through in the plant end with their floors at 18 to
+  21 ticks against a best of 11 to 15, which is most of the remaining excess
+  in the convergence runs.
 - The Interface Specification leaves some optimizer choices to the design,
   and the top-level optimizer model takes them from what it sees at the
   gates: the trim order, whether a shoot-through abort retries the same group,
   and whether the reject count of a window includes its settle periods. The
   model counts a qualified shoot-through event 3 cycles after the port where
   the specification gives 4, treats an event one cycle after the start that
-  ends a hold as held, and does not model the rail fault at 205.
-- `6p restart_1000` fails. Restarting into a charged output at 1.0 V and
-  0.1 A, the lowest phase current is -5.48 A against a -5 A limit, and the
-  start from 0 V earlier in the same test reaches -5.46 A. The preset is not
-  the cause, because the lowest current up to REGULATE is -3.68 A. In
-  regulation the output settles on the boundary between two error codes
-  (0.9990 V), the code toggles by one on the ripple, and the reset bank moves
-  the duty by up to 516 ticks in one update for one code (1831, 1389 and 1831
-  ticks at three period boundaries). Each update reaches only the phase that
-  latches it next. Between bursts the worst phase's valley sits at -3.4 to
-  -3.6 A, against about -2.7 A for the ripple alone, and bursts of these moves
-  5 to 20 periods into REGULATE take it below -5 A. A reset bank with a
-  complex pole pair (`A1`, `A2`, `A3` = 9, -7, 2, `SHIFT` = 2) and at most 300
-  ticks per update brings the test to -4.17 A with a 22.2 mV load step. On the
-  design script's averaged plant it lowers the phase margin of the 4+2
-  build's two-phase rail from 41 to 23 degrees, and in simulation
-  `4p2 fault_one_rail` (`FAULT_RAIL=0`) then sees rail B at 1.050 V and
-  `6p fault_uv` latches ERR_FROZEN together with UV. A bank with a double pole
-  at z = 0.5 gives -3.85 A and the same two failures. The bank is therefore
-  unchanged until each build has its own reset bank.
-- The 4+2 optimizer tests in CI (`4p2 opt_conv_two`, `opt_rail_b_off`,
-  `opt_rail_b_fault`) stop after 8, 4 and 4 decisions. They show clean
-  decisions on rail A with rail B off or in fault (DR-03), but not
-  convergence. Their runs to convergence are in `dv/tests/long/list.txt` and
-  have not been run on the present design.
-- A trim group moves one edge, and its effect on input power is close to the
-  estimator's noise. At 60 A trim LH0 was accepted from 21 to 85 ticks,
-  longer, although the plant's best value is 13, and at 20 A two longer moves
-  of LH0 were accepted. The verdicts agree with the reference model, so this
-  is a statistical weakness of single-edge trim at `K` and `W` reset values,
-  not a decision fault.
+  ends a hold as held, does not model the rail fault at 205, covers rail A
+  only in the 4+2 build, and starts from 205 ticks even when `DT_CMD` was
+  written before `OPT_EN` (12 mismatches in that case, which the tests avoid).
+- The compensator reference model keeps the preset sum built with the
+  previous bank's `SHIFT` when the bank is switched. It agrees with the design
+  only while `SHIFT` is 1, as in the reset bank.
+- A group whose edges are all held at 205 by their floors is only skipped and
+  never converges, so a rail whose floors are all written to 205 never
+  reports converged.
 - The reset compensator bank has a weak integral term (its zeros sit close to
   z = 1) and a strong derivative term, so at light load the high-side pulse of
   one phase moves between 18 and 48 cycles from one slot to the next and a
   small error can persist for hundreds of samples. The frozen-converter check
   therefore compares averaged duty movement rather than sample counts.
-- A trim group on a loss that is flat over plus or minus `MAX_STEP` doubles
-  its step up to `MAX_STEP` and then repeats its B setting until its first
-  accept or reversal, and a group whose edges are all held at 205 by their
-  floors is only skipped. Neither group ever converges, so the rail then never
-  reports converged.
 - The soft-start preset takes DT_LH off the duty, which suits the light-load
-  start of a charged output. A start into a heavy load begins up to DT_LH
-  ticks low. Started into 60 A from a charged 0.8 V output, the rail begins at
-  a preset of 1,430 ticks and enters REGULATE at once, because its code
-  already equals the target and the latest error sample, taken before the
-  load pulled the output down, is within one code. The output then falls to
-  0.7318 V before it recovers. No fault or overcurrent cut follows, but the
-  dip is far outside the 30 mV allowed for a load step.
-- Register races with a test: write-one-to-clear meeting an event, counter
-  clear meeting a count, floor write meeting a shoot-through raise, and a
-  write in mid-period, at the top level, and commit races at unit level.
-  `DT_CMD` or `FLOOR` writes meeting an optimizer move or a band load, and
-  the `PE_VAR_INIT` reload meeting a variance update, have their outcome in
-  the Interface Specification but no directed test. The split of the register
-  block is shown equal by its unchanged tests and mutant kills only, because a
-  formal equivalence check timed out.
-- The disturbance runs of `make long` compare converged power with and without
-  the disturbance. They have not been run to completion, so the 0.3% target
-  is not measured. The load toggle (20 to 25 A) never makes the load-delta
-  flag certain, so that flag source is not exercised at the top level.
-- `make synth` reports 68,767 and 77,937 cells and 8,593 and 9,929 flops,
+  start of a charged output. Started into 60 A from a charged 0.8 V output,
+  the rail begins at a preset of 1,430 ticks and enters REGULATE at once,
+  because the latest error sample, taken before the load pulled the output
+  down, is within one code. The output then falls to 0.7318 V before it
+  recovers. No fault or overcurrent cut follows, but the dip is far outside
+  the 30 mV allowed for a load step.
+- The 4+2 two-rail convergence run (`4p2 opt_conv_two`) takes about 4.5
+  minutes and runs under `make long`. CI runs it to 8 decisions.
+- Race tests cover the 4+2 build for the front-end registers only. The split
+  of the register block is shown equal by its unchanged tests and mutant
+  kills only, because a formal equivalence check timed out.
+- `make synth` reports 72,483 and 82,855 cells and 9,310 and 10,714 flops,
   above the planning estimate of 30,000 to 40,000 cells and about 6,000 and
   7,000 flops. About 4,800 inverters come from the ASAP7 asynchronous-reset
-  flop, which has only an inverted output. Layout (`make pnr`), the fast-corner
-  hold check and the gate-level test from X are not set up.
+  flop, which has only an inverted output. Layout (`make pnr`), the
+  fast-corner hold check and the gate-level test from X are not set up.
 - Coverage and formal targets are not set up.
-- CI takes longer than the ten minutes it aims at. The last `.ci/run` on this
-  machine took 18 minutes (`make test` 845 s, `make mutants` 207 s). Its
-  critical path is the six-phase build followed by the two convergence tests
-  of about 9 minutes each.
+- CI aims at ten minutes. The last `.ci/run` on this machine took 11 min 54 s
+  (`make test` 546 s, `make mutants` 150 s) while two long simulations ran
+  beside it. Its critical path is the six-phase build followed by the
+  convergence tests with the reference model, about 3.5 minutes each.
