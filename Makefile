@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, elaboration, tests, mutants and synthesis
+# Makefile : lint, elaboration, tests, mutants, synthesis and layout
 # =============================================================================
 
 SHELL           := /bin/bash
@@ -18,7 +18,7 @@ ifeq ($(filter-out dumb,$(TERM)),)
 export TERM  := xterm
 endif
 
-.PHONY: ci lint elab test long mutants synth clean
+.PHONY: ci lint elab test long mutants synth pnr gls clean
 
 # -----------------------------------------------------------------------------
 # CI, in order, stopping at the first failure
@@ -128,6 +128,76 @@ synth:
 	  else \
 	    echo "synth $$build: FAIL, no timing figures, see $$dir/sta.log"; status=1; \
 	  fi; \
+	done; exit $$status
+
+# -----------------------------------------------------------------------------
+# Layout, unit by unit
+# -----------------------------------------------------------------------------
+# Each unit of bvr_top is laid out alone in $(OUT)/pnr/<unit>-<build>, from
+# the same config and SDC, and syn/pnr_report.py checks the reports of all.
+# The flow is incremental, so a rerun starts again only where the RTL or the
+# constraints changed.
+PNR_UNITS ?= frontend dpwm protect comp seq pwrest dtopt regs
+PNR_JOBS  ?= 2
+PNR_CORES ?= 2
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@for unit in $(PNR_UNITS); do for build in $(BUILDS); do \
+	  echo "$$unit $$build"; done; done | \
+	xargs -P $(PNR_JOBS) -L 1 sh -c ' \
+	  dir=$(OUT)/pnr/$$0-$$1; mkdir -p $$dir; \
+	  if (cd $$dir && $(PNR_FLOW) UNIT=$$0 BUILD=$$1 finish) > $$dir/flow.log 2>&1; \
+	  then echo "pnr $$0 $$1: flow done"; \
+	  else echo "pnr $$0 $$1: flow stopped, see $$dir/flow.log"; fi'
+	@python3 syn/pnr_report.py --out $(OUT)/pnr --units $(PNR_UNITS) --builds $(BUILDS)
+
+# -----------------------------------------------------------------------------
+# Gate-level checks
+# -----------------------------------------------------------------------------
+# Both take the netlists of make synth. Verilator runs one regulation test
+# against the plant, and Icarus checks that every output is known after a
+# reset from X.
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+            $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_RAILS_6p  := 1
+GLS_RAILS_4p2 := 2
+GLS_TIMEOUT   ?= 10800
+GLS_VERILATOR_FLAGS = --cc --exe --main --timing -O2 --x-initial unique --x-assign unique \
+                      --timescale 1ns/1ps --output-groups 0 -Wno-fatal -Wno-lint -Wno-style
+
+gls:
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	for build in $(BUILDS); do \
+	  dir=$(OUT)/gls/$$build; mkdir -p $$dir; \
+	  netlist=$(OUT)/synth/$$build/results/asap7/bvr_vrc_$$build/base/1_2_yosys.v; \
+	  if [ ! -s $$netlist ]; then \
+	    echo "gls $$build: FAIL, no netlist $$netlist, run make synth first"; \
+	    status=1; continue; fi; \
+	  rails=$$([ $$build = 6p ] && echo $(GLS_RAILS_6p) || echo $(GLS_RAILS_4p2)); \
+	  defines="-DBVR_RAILS=$$rails -DBVR_GLS_TOP=bvr_vrc_$$build"; \
+	  if iverilog -g2012 -o $$dir/reset.vvp $$defines -DBVR_GLS -s tb_gls_reset \
+	       $(GLS_CELLS) $$netlist dv/tb/tb_gls_reset.sv > $$dir/reset-build.log 2>&1 && \
+	     timeout $(TEST_TIMEOUT) vvp -n $$dir/reset.vvp > $$dir/reset.log 2>&1 && \
+	     grep -q '^TEST gls_reset PASSED' $$dir/reset.log; then \
+	    echo "gls $$build reset from X: PASS, $$(grep '^gls_reset:' $$dir/reset.log)"; \
+	  else \
+	    echo "gls $$build reset from X: FAIL, see $$dir/reset.log"; status=1; fi; \
+	  if verilator $(GLS_VERILATOR_FLAGS) -j $(JOBS) -Mdir $$dir/obj $$defines -DBVR_GLS \
+	       --top-module tb_top -Irtl/include -Idv/tb -Idv/models -Idv/tests \
+	       $(GLS_CELLS) $$netlist dv/tb/tb_top.sv > $$dir/build.log 2>&1 && \
+	     $(MAKE) -s -C $$dir/obj -f Vtb_top.mk -j $(JOBS) OPT_FAST=-O1 >> $$dir/build.log 2>&1 && \
+	     timeout $(GLS_TIMEOUT) $$dir/obj/Vtb_top +TEST=gls_regulate +SEED=1 \
+	       +verilator+rand+reset+2 +verilator+seed+1 > $$dir/regulate.log 2>&1 && \
+	     grep -q '^TEST gls_regulate PASSED' $$dir/regulate.log && \
+	     ! grep -q '%Error\|%Fatal' $$dir/regulate.log; then \
+	    echo "gls $$build gls_regulate: PASS"; \
+	  else \
+	    echo "gls $$build gls_regulate: FAIL, see $$dir/build.log and $$dir/regulate.log"; \
+	    status=1; fi; \
 	done; exit $$status
 
 clean:

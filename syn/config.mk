@@ -1,8 +1,9 @@
 # =============================================================================
-# config.mk : OpenROAD flow settings for both builds
+# config.mk : OpenROAD flow settings for builds and units
 # =============================================================================
 
 BUILD ?= 6p
+UNIT  ?=
 
 BVR_SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BVR_ROOT     := $(abspath $(BVR_SYN_DIR)/..)
@@ -15,10 +16,31 @@ endif
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
+# UNIT names one module that bvr_top instantiates (comp for bvr_comp), laid
+# out alone with the build's rail count. Left empty, the whole build is taken.
+BVR_RAILS_6p  := 1
+BVR_RAILS_4p2 := 2
+
 export PLATFORM             = asap7
+ifeq ($(UNIT),)
 export DESIGN_NAME          = bvr_vrc_$(BUILD)
 export DESIGN_NICKNAME      = bvr_vrc_$(BUILD)
+else
+export DESIGN_NAME          = bvr_$(UNIT)
+export DESIGN_NICKNAME      = bvr_$(UNIT)_$(BUILD)
+export VERILOG_TOP_PARAMS   = RAILS $(BVR_RAILS_$(BUILD))
+endif
+ifeq ($(UNIT),)
 export VERILOG_FILES        = $(addprefix $(BVR_ROOT)/,$(filter-out +%,$(shell cat $(BVR_FILELIST))))
+else
+# A unit reads only its own files, so that a change elsewhere in the RTL does
+# not start its layout again.
+BVR_UNIT_FILES_frontend := bvr_frontend bvr_fe_chan
+BVR_UNIT_FILES_protect  := bvr_protect bvr_prot_share
+BVR_UNIT_FILES          := $(or $(BVR_UNIT_FILES_$(UNIT)),$(basename $(notdir \
+                           $(wildcard $(BVR_ROOT)/rtl/bvr_$(UNIT).v $(BVR_ROOT)/rtl/bvr_$(UNIT)_*.v))))
+export VERILOG_FILES        = $(foreach file,$(BVR_UNIT_FILES),$(BVR_ROOT)/rtl/$(file).v)
+endif
 export VERILOG_INCLUDE_DIRS = $(BVR_ROOT)/rtl/include
 export SDC_FILE             = $(BVR_SYN_DIR)/constraints.sdc
 
@@ -47,4 +69,19 @@ export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.60
 
+# The units leave over 190 ps of setup slack at synthesis and fill 40 percent
+# of their core, so placement is neither timing nor routability driven, which
+# shortens their runs.
+ifneq ($(UNIT),)
+export GPL_TIMING_DRIVEN      = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
+
 export NUM_CORES           ?= 4
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+# Each corner's slack, the cell and flop counts and the unrouted nets are
+# written to reports/.../6_figures.rpt for syn/pnr_report.py.
+export POST_FINAL_REPORT_TCL = $(BVR_SYN_DIR)/pnr_figures.tcl

@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : figures and verdict of the unit layouts
+# =============================================================================
+
+import argparse
+import pathlib
+import re
+import sys
+
+NUMBER = r"(-?[0-9.]+(?:e[-+]?[0-9]+)?)"
+
+FIGURE_LINES = {
+    "corner": re.compile(
+        rf"corner (\w+) setup_wns {NUMBER} setup_tns {NUMBER} "
+        rf"hold_wns {NUMBER} hold_tns {NUMBER}"),
+    "constraints": re.compile(r"constraints (complete|incomplete)"),
+    "cells": re.compile(
+        rf"cells (\d+) flops (\d+) area_um2 {NUMBER} physical (\d+)"),
+    "nets": re.compile(r"nets (\d+) unrouted (\d+)"),
+}
+SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+\S+ cells$")
+ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)")
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    return path.read_text()
+
+
+def parse_figures(path):
+    figures = {"corner": {}}
+    for line in read(path).splitlines():
+        line = line.strip()
+        if not line:
+            continue
+        for key, pattern in FIGURE_LINES.items():
+            match = pattern.fullmatch(line)
+            if match:
+                break
+        else:
+            raise ReportError(f"unparsed line in {path}: {line}")
+        values = match.groups()
+        if key == "corner":
+            figures["corner"][values[0]] = [float(value) for value in values[1:]]
+        elif key == "constraints":
+            figures["constraints"] = values[0]
+        elif key == "cells":
+            figures["cells"] = int(values[0])
+            figures["flops"] = int(values[1])
+            figures["area"] = float(values[2])
+        else:
+            figures["nets"] = int(values[0])
+            figures["unrouted"] = int(values[1])
+    for key in ("constraints", "cells", "nets"):
+        if key not in figures:
+            raise ReportError(f"no {key} line in {path}")
+    for corner in CORNERS:
+        if corner not in figures["corner"]:
+            raise ReportError(f"no corner {corner} in {path}")
+    return figures
+
+
+def parse_synth_cells(path):
+    for line in read(path).splitlines():
+        match = SYNTH_CELLS.match(line)
+        if match:
+            return int(match.group(1))
+    raise ReportError(f"no cell count in {path}")
+
+
+def parse_route(log_path, drc_path):
+    counts = ROUTE_VIOLATIONS.findall(read(log_path))
+    if not counts:
+        raise ReportError(f"no violation count in {log_path}")
+    listed = read(drc_path).count("violation type")
+    return max(int(counts[-1]), listed)
+
+
+def unit_row(folder, unit, build):
+    name = f"bvr_{unit}_{build}"
+    reports = folder / "reports" / "asap7" / name / "base"
+    logs = folder / "logs" / "asap7" / name / "base"
+
+    figures = parse_figures(reports / "6_figures.rpt")
+    synth_cells = parse_synth_cells(reports / "synth_stat.txt")
+    violations = parse_route(logs / "5_2_route.log", reports / "5_route_drc.rpt")
+
+    setup_wc = figures["corner"]["WC"]
+    faults = []
+    for corner in CORNERS:
+        setup_wns, _, hold_wns, _ = figures["corner"][corner]
+        if setup_wns < 0:
+            faults.append(f"setup {corner}")
+        if hold_wns < 0:
+            faults.append(f"hold {corner}")
+    if violations:
+        faults.append("DRC")
+    if figures["unrouted"]:
+        faults.append("unrouted")
+    if figures["constraints"] != "complete":
+        faults.append("constraints")
+
+    row = (
+        f"{unit:<9} {build:<4} {synth_cells:>7} {figures['cells']:>7} "
+        f"{figures['flops']:>6} {figures['area']:>9.1f} "
+        f"{setup_wc[0]:>8.1f} {setup_wc[1]:>9.1f} "
+        f"{figures['corner']['BC'][0]:>8.1f} "
+        f"{setup_wc[2]:>7.1f} {figures['corner']['BC'][2]:>7.1f} "
+        f"{violations:>4} {figures['nets'] - figures['unrouted']:>6}/{figures['nets']:<6}")
+    return row, faults
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--units", required=True, nargs="+")
+    parser.add_argument("--builds", required=True, nargs="+")
+    args = parser.parse_args()
+
+    print(f"{'unit':<9} {'build':<4} {'synth':>7} {'cells':>7} {'flops':>6} "
+          f"{'area_um2':>9} {'wns_wc':>8} {'tns_wc':>9} {'wns_bc':>8} "
+          f"{'hold_wc':>7} {'hold_bc':>7} {'drc':>4} {'routed':>13}  verdict")
+    failed = 0
+    for unit in args.units:
+        for build in args.builds:
+            folder = args.out / f"{unit}-{build}"
+            try:
+                row, faults = unit_row(folder, unit, build)
+            except (ReportError, ValueError) as error:
+                print(f"{unit:<9} {build:<4} FAIL, {error}")
+                failed += 1
+                continue
+            verdict = "PASS" if not faults else "FAIL, " + ", ".join(faults)
+            failed += bool(faults)
+            print(f"{row}  {verdict}")
+
+    total = len(args.units) * len(args.builds)
+    print(f"pnr: {total - failed} of {total} layouts pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
