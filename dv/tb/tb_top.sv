@@ -8,6 +8,14 @@
 `define BVR_RAILS 1
 `endif
 
+// A gate-level run (BVR_GLS) takes the synthesized netlist named by
+// BVR_GLS_TOP. Its internal nets are gone, so the checkers and every test
+// that reads them are left out.
+`ifdef BVR_GLS
+`define BVR_NO_CHECKERS
+`define BVR_NO_PROT_TESTS
+`endif
+
 `include "bvr_load.sv"
 `include "bvr_plant.sv"
 `include "bvr_adc.sv"
@@ -103,9 +111,13 @@ module tb_top;
   logic                bvr_pslverr_o;
   logic                bvr_irq_o;
 
+`ifdef BVR_GLS
+  `BVR_GLS_TOP u_dut (
+`else
   bvr_top #(
       .RAILS(RAILS)
   ) u_dut (
+`endif
       .clk              (clk),
       .rst_n            (rst_n),
       .bvr_err_req_o    (bvr_err_req_o),
@@ -454,9 +466,28 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Rail start
   // ---------------------------------------------------------------------------
+`ifdef BVR_GLS
+  // Rail states as last read from STATUS over APB
+  logic [1:0] status_state[RAILS];
+
+  function automatic logic [1:0] rail_state(int rail);
+    return status_state[rail];
+  endfunction
+
+  task automatic read_rail_states();
+    /*verilator no_inline_task*/
+    logic [31:0] data;
+    apb_read(BVR_REG_STATUS, data);
+    for (int r = 0; r < RAILS; r++) status_state[r] = data[r*2+:2];
+  endtask
+`else
   function automatic logic [1:0] rail_state(int rail);
     return u_dut.bvr_seq_state[rail*2+:2];
   endfunction
+
+  task automatic read_rail_states();
+  endtask
+`endif
 
   task automatic start_rail(int rail, int mv);
     /*verilator no_inline_task*/
@@ -477,6 +508,7 @@ module tb_top;
     rail_en_pin[rail] = 1'b1;
 
     limit = cycle_count + (longint'(mv) + 64'sd200) * longint'(slew) * longint'(BVR_PERIOD_CYCLES);
+    read_rail_states();
     while (rail_state(rail) != BVR_RAIL_REGULATE) begin
       if (rail_state(rail) == BVR_RAIL_FAULT) begin
         apb_read((rail != 0) ? BVR_REG_FAULT1 : BVR_REG_FAULT0, data);
@@ -484,6 +516,7 @@ module tb_top;
       end
       if (cycle_count > limit) tb_fail($sformatf("rail %0d never reached REGULATE", rail));
       wait_cycles(BVR_PERIOD_CYCLES);
+      read_rail_states();
     end
     if ($test$plusargs("COEF_TB")) program_comp_default(rail, 1'b0);
   endtask
@@ -504,10 +537,14 @@ module tb_top;
     tb_check(u_plant.vout[0] < 0.01, "output rises with no rail enabled");
   endtask
 
+`ifdef BVR_GLS
+`include "tests_gls.svh"
+`else
 `include "tests_loop.svh"
 `include "tests_opt.svh"
 `include "tests_4p2.svh"
 `include "tests_dist.svh"
+`endif
 
   // Protection and register tests, left out with BVR_NO_PROT_TESTS
 `ifndef BVR_NO_PROT_TESTS
@@ -580,6 +617,9 @@ module tb_top;
   end
 
   `BVR_TEST(smoke)
+`ifdef BVR_GLS
+  `BVR_GLS_TESTS
+`else
   `BVR_LOOP_TESTS
   `BVR_OPT_TESTS
 
@@ -588,6 +628,7 @@ module tb_top;
     `BVR_4P2_TESTS
   end
   `BVR_DIST_TESTS
+`endif
 `ifndef BVR_NO_PROT_TESTS
   `BVR_PROT_TESTS
   `BVR_RESTART_TESTS
