@@ -12,12 +12,12 @@ NUMBER = r"(-?[0-9.]+(?:e[-+]?[0-9]+)?)"
 
 FIGURE_LINES = {
     "corner": re.compile(
-        rf"corner (\w+) setup_wns {NUMBER} setup_tns {NUMBER} "
-        rf"hold_wns {NUMBER} hold_tns {NUMBER}"),
-    "constraints": re.compile(r"constraints (complete|incomplete)"),
+        rf"corner\s+(\w+)\s+setup_wns\s+{NUMBER}\s+setup_tns\s+{NUMBER}\s+"
+        rf"hold_wns\s+{NUMBER}\s+hold_tns\s+{NUMBER}"),
+    "constraints": re.compile(r"constraints\s+(complete|incomplete)"),
     "cells": re.compile(
-        rf"cells (\d+) flops (\d+) area_um2 {NUMBER} physical (\d+)"),
-    "nets": re.compile(r"nets (\d+) unrouted (\d+)"),
+        rf"cells\s+(\d+)\s+flops\s+(\d+)\s+area_um2\s+{NUMBER}\s+physical\s+(\d+)"),
+    "nets": re.compile(r"nets\s+(\d+)\s+unrouted\s+(\d+)"),
 }
 SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+\S+ cells$")
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)")
