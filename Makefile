@@ -159,9 +159,11 @@ pnr:
 # -----------------------------------------------------------------------------
 # Both take the netlists of make synth. Verilator runs one regulation test
 # against the plant, and Icarus checks that every output is known after a
-# reset from X.
-GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-            $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# reset from X. Verilator takes the flops from dv/tb/gls_flops.v, because it
+# races the PDK's sequential UDP tables.
+GLS_CELL_DIR   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS      = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+GLS_LOGIC      = $(filter-out %SEQ_RVT_TT_220101.v,$(GLS_CELLS)) dv/tb/gls_flops.v
 GLS_RAILS_6p  := 1
 GLS_RAILS_4p2 := 2
 GLS_TIMEOUT   ?= 10800
@@ -188,7 +190,7 @@ gls:
 	    echo "gls $$build reset from X: FAIL, see $$dir/reset.log"; status=1; fi; \
 	  if verilator $(GLS_VERILATOR_FLAGS) -j $(JOBS) -Mdir $$dir/obj $$defines -DBVR_GLS \
 	       --top-module tb_top -Irtl/include -Idv/tb -Idv/models -Idv/tests \
-	       $(GLS_CELLS) $$netlist dv/tb/tb_top.sv > $$dir/build.log 2>&1 && \
+	       $(GLS_LOGIC) $$netlist dv/tb/tb_top.sv > $$dir/build.log 2>&1 && \
 	     $(MAKE) -s -C $$dir/obj -f Vtb_top.mk -j $(JOBS) OPT_FAST=-O1 >> $$dir/build.log 2>&1 && \
 	     timeout $(GLS_TIMEOUT) $$dir/obj/Vtb_top +TEST=gls_regulate +SEED=1 \
 	       +verilator+rand+reset+2 +verilator+seed+1 > $$dir/regulate.log 2>&1 && \
