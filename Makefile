@@ -18,7 +18,7 @@ ifeq ($(filter-out dumb,$(TERM)),)
 export TERM  := xterm
 endif
 
-.PHONY: ci lint elab test long mutants synth clean
+.PHONY: ci lint elab test long mutants formal synth clean
 
 # -----------------------------------------------------------------------------
 # CI, in order, stopping at the first failure
@@ -91,6 +91,14 @@ test:
 long:
 	@python3 dv/run_tests.py --out $(OUT)/long --jobs $(JOBS) --timeout $(LONG_TIMEOUT) \
 	  --list $(LONG_LIST)
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+FORMAL_TIMEOUT ?= 900
+
+formal:
+	@OUT=$(OUT) JOBS=$(JOBS) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) dv/formal/run.sh
 
 # -----------------------------------------------------------------------------
 # Mutants

@@ -1,0 +1,27 @@
+# =============================================================================
+# dead_time.sby : dead times at the gates against their floors
+# =============================================================================
+
+[tasks]
+held_fault
+short_fault
+
+[options]
+held_fault:  mode prove
+held_fault:  depth 8
+short_fault: mode bmc
+short_fault: depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+held_fault:  read_slang -I include fv_dead_time.sv bvr_dpwm_phase.v bvr_dtopt_edge.v --top fv_dead_time
+short_fault: read_slang -I include -D FV_SHORT_ALL_OFF fv_dead_time.sv bvr_dpwm_phase.v bvr_dtopt_edge.v --top fv_dead_time
+prep -top fv_dead_time
+
+[files]
+dv/formal/fv_dead_time.sv
+rtl/bvr_dpwm_phase.v
+rtl/bvr_dtopt_edge.v
+rtl/include
