@@ -461,8 +461,15 @@ because an OV crowbar leaves the output filter ringing with large inductor
 currents, and with every gate off the body diodes end that within a few
 periods. Soft start runs at reduced error gain (section 5.2), and the step to
 full gain kicks the derivative term by the error at that moment. The rail
-therefore enters REGULATE once the code has reached the target and the latest
-error code is within one code of zero, or after 255 periods at the target. In
+therefore waits at the target for a small error. Only error samples that arrive
+after a period boundary closing a whole period in which the code was at the
+target and the rail's phases were switching are counted. The rail enters
+REGULATE on the first of them that reads -1, 0 or +1, or 255 periods after that
+boundary if none does. A sample taken before switching began never counts,
+because a loaded output falls while the rail is off (60 A takes 40 mV from
+1.5 mF in 1 us), and a zero read before the first pulse says nothing about the
+output once the phases start. A change of ``TARGET`` in soft start restarts the
+wait. In
 REGULATE the code follows later changes of ``TARGET`` at the same slew.
 Disabling a rail returns it to OFF, and its phases stop at their next starts.
 
@@ -483,9 +490,12 @@ A rail in OFF moves to SOFT_START only when all of the following hold:
 - the rail is enabled and the 16-period hold after a fault has passed;
 - an error sample has been taken while stopped since reset, and the latest one
   was below full scale;
+- an error sample has been taken while stopped and enabled, so that the code
+  and the falling flag of section 8.3 are fresh;
 - an input-voltage sample has been taken since reset;
-- the code, the input-voltage reciprocal and ``DT_LH`` (section 8.3) have held
-  their values for at least 5 cycles, the current one included.
+- the code, the input-voltage reciprocal, the falling flag and ``DT_LH``
+  (section 8.3) have held their values for at least 5 cycles, the current one
+  included.
 
 The error converter must answer, and the set-point DAC settle, before the next
 error request, so that every sample reflects the code set by the one before.
@@ -503,13 +513,37 @@ below bit 0), the table entry is
 ``D = min((5 * code * R_i) >> (6 + L), 16383)``
 
 with ``D = 16383`` for ``v = 0``. ``D`` approximates ``code * 5120 / v``, the
-duty of a lossless buck in ticks, within 0.4 % plus 2 ticks. The preset is
-``max(D - DT_LH, 0)``, with ``DT_LH`` the live value of the rail's first phase
-(phase 0, or phase 4 for rail B). A charged output is usually started at light
-load, where the inductor current is negative when the low side turns off, so
-the high-side body diode holds the switch node high through DEAD_LH. A start at
-heavy load therefore begins up to ``DT_LH`` ticks low. The compensator takes the
-preset as described in section 6.4.
+duty of a lossless buck in ticks, within 0.4 % plus 2 ticks.
+
+The dead time before the high-side pulse adds to the time the switch node is
+high only when the inductor current is negative as the low side turns off,
+because only then does the high-side body diode pull the node up through
+DEAD_LH. That holds at light load, where the ripple reaches below zero. At heavy
+load the valley current is positive and the node follows the gate. The preset
+is therefore chosen as listed below, with ``DT_LH`` the live value of the
+rail's first phase (phase 0, or phase 4 for rail B).
+
+=============================================  ===========================
+Output while the rail was stopped              Preset
+=============================================  ===========================
+Falling                                        ``D``
+Holding its charge                             ``max(D - DT_LH, 0)``
+=============================================  ===========================
+
+The output is taken as falling when the latest error sample taken while stopped
+reads -2 or less and the sample before it was below full scale. That sample is
+then the output's fall over one slot, which is the rail's load current times
+the slot time over the output capacitance. Two codes (4 mV) are about 6 A per
+phase on a 1.5 mF output, above the 2.2 A per phase at which the valley current
+of a 150 nH phase turns positive at 0.8 V, so a rail started between the two
+begins up to ``DT_LH`` ticks low. A load that comes on within the last slot
+before the start is seen only in part.
+
+The preset does not follow the rail current of section 7.1. That current is the
+sum of the phase currents, which are zero at every start because every phase
+has been off, and it reaches the load current only once the inductor currents
+have caught up, after the compensator has taken over the duty. The compensator
+takes the preset as described in section 6.4.
 
 8.4 Active phase count
 ----------------------
