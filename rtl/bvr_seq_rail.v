@@ -78,6 +78,8 @@ module bvr_seq_rail #(
   reg [7:0] dwell_cnt_d;
   reg [1:0] preset_age_q;
   reg track_lock_q;
+  reg falling_q;
+  reg fresh_q;
 
   wire preset_ready;
 
@@ -167,25 +169,30 @@ module bvr_seq_rail #(
   // ---------------------------------------------------------------------------
   // Soft start runs at reduced error gain, and the step to full gain kicks the
   // derivative term by the error at that moment. The rail therefore waits at
-  // the target until the latest error is within one code, or for 255 periods.
-  reg  [BVR_ERR_W-1:0] err_last_q;
-  reg  [          7:0] settle_cnt_q;
-  wire                 err_near = (err_last_q == 8'd0) || (err_last_q == 8'd1) ||
-                                  (err_last_q == 8'hFF);
+  // the target until an error sample is within one code, or for 255 periods.
+  // Only samples after a boundary that closed a whole period of switching at
+  // the target count, because a loaded output falls while the rail is off and
+  // a sample taken before switching began can still read zero.
+  reg        ramp_done_q;
+  reg        err_near_q;
+  reg  [7:0] settle_cnt_q;
+  wire       sample_near = (verr_i == 8'd0) || (verr_i == 8'd1) || (verr_i == 8'hFF);
+  wire       soft_at_target = (state_q == BVR_RAIL_SOFT_START) && (vset_q == target_i);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_last_q   <= {BVR_ERR_W{1'b0}};
+      ramp_done_q  <= 1'b0;
+      err_near_q   <= 1'b0;
+      settle_cnt_q <= 8'd0;
+    end else if (!soft_at_target) begin
+      ramp_done_q  <= 1'b0;
+      err_near_q   <= 1'b0;
       settle_cnt_q <= 8'd0;
     end else begin
-      if (err_vld_i) begin
-        err_last_q <= verr_i;
-      end
-      if (state_q != BVR_RAIL_SOFT_START || vset_q != target_i) begin
-        settle_cnt_q <= 8'd0;
-      end else if (period_i && settle_cnt_q != SETTLE_TIMEOUT) begin
+      if (period_i && nact_q == NACT_FULL) ramp_done_q <= 1'b1;
+      if (err_vld_i) err_near_q <= ramp_done_q && sample_near;
+      if (period_i && ramp_done_q && settle_cnt_q != SETTLE_TIMEOUT)
         settle_cnt_q <= settle_cnt_q + 8'd1;
-      end
     end
   end
 
@@ -223,11 +230,11 @@ module bvr_seq_rail #(
     end else begin
       case (state_q)
         BVR_RAIL_OFF: begin
-          if (enable_i && !hold_q && preset_ready) state_d = BVR_RAIL_SOFT_START;
+          if (enable_i && fresh_q && !hold_q && preset_ready) state_d = BVR_RAIL_SOFT_START;
         end
         BVR_RAIL_SOFT_START: begin
           if (!enable_i) state_d = BVR_RAIL_OFF;
-          else if (vset_q == target_i && (err_near || settle_cnt_q == SETTLE_TIMEOUT))
+          else if (vset_q == target_i && (err_near_q || settle_cnt_q == SETTLE_TIMEOUT))
             state_d = BVR_RAIL_REGULATE;
         end
         BVR_RAIL_REGULATE: begin
@@ -266,11 +273,25 @@ module bvr_seq_rail #(
   // rail may not start while the latest sample taken while stopped is one.
   wire err_full = (verr_i == 8'h7F) || (verr_i == 8'h80);
 
+  // Once the code sits on the output, the next sample is the output's fall
+  // over one slot, which is the load current over the output capacitance. A
+  // fall of two codes or more marks a loaded output. The rail waits for one
+  // sample taken while enabled, so that both the code and the fall are fresh
+  // when it starts.
+  wire err_falling = $signed(verr_i) <= -8'sd2;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_lock_q <= 1'b0;
-    end else if (tracking && err_vld_i) begin
-      track_lock_q <= !err_full;
+      falling_q    <= 1'b0;
+      fresh_q      <= 1'b0;
+    end else begin
+      if (tracking && err_vld_i) begin
+        track_lock_q <= !err_full;
+        falling_q    <= track_lock_q && !err_full && err_falling;
+      end
+      if (!enable_i) fresh_q <= 1'b0;
+      else if (tracking && err_vld_i) fresh_q <= 1'b1;
     end
   end
 
@@ -301,15 +322,16 @@ module bvr_seq_rail #(
   // the depth of this pipeline, so the preset matches the code that soft
   // start begins from.
   //
-  // DT_LH of the rail's first phase is taken off the preset. A charged output
-  // is usually started at light load, where the inductor current is negative
-  // when the low side turns off, so the high-side body diode holds the switch
-  // node high through DEAD_LH and the node is high for D + DT_LH.
+  // DT_LH of the rail's first phase is taken off the preset unless the output
+  // was falling. At light load the inductor current is negative when the low
+  // side turns off, so the high-side body diode holds the switch node high
+  // through DEAD_LH. A load heavy enough to pull the output down keeps the
+  // valley current positive, and the node then follows the gate.
   localparam integer RECIP_W = 16;
   localparam integer RSHIFT_W = 5;
   localparam integer SCALED_W = BVR_VSET_W + 3;
   localparam integer PROD_W = SCALED_W + RECIP_W;
-  localparam integer OPERANDS_W = RECIP_W + RSHIFT_W + BVR_DT_W;
+  localparam integer OPERANDS_W = RECIP_W + RSHIFT_W + BVR_DT_W + 1;
 
   reg  [  SCALED_W-1:0] vset_scaled_q;
   reg  [    PROD_W-1:0] prod_q;
@@ -318,11 +340,12 @@ module bvr_seq_rail #(
   reg  [BVR_VSET_W-1:0] vset_seen_q;
   reg  [OPERANDS_W-1:0] operands_seen_q;
 
-  wire [OPERANDS_W-1:0] operands_now = {dead_lh_i, recip_shift_i, recip_i};
+  wire [OPERANDS_W-1:0] operands_now = {falling_q, dead_lh_i, recip_shift_i, recip_i};
   wire [    PROD_W-1:0] prod_shifted = prod_q >> recip_shift_i;
   wire [BVR_DUTY_W-1:0] preset_full = (|prod_shifted[PROD_W-1:BVR_DUTY_W]) ?
       {BVR_DUTY_W{1'b1}} : prod_shifted[BVR_DUTY_W-1:0];
-  wire [BVR_DUTY_W-1:0] dead_ext = {{(BVR_DUTY_W - BVR_DT_W) {1'b0}}, dead_lh_i};
+  wire [BVR_DUTY_W-1:0] dead_ext = falling_q ? {BVR_DUTY_W{1'b0}} :
+                                              {{(BVR_DUTY_W - BVR_DT_W) {1'b0}}, dead_lh_i};
 
   // A change seen in this cycle blocks the start at once, because the age
   // only restarts in the next one.

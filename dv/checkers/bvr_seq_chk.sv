@@ -8,6 +8,7 @@ module bvr_seq_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic                bvr_dpwm_period_i,
+    input logic [RAILS*10-1:0] bvr_regs_vset_i,
     input logic [   RAILS-1:0] bvr_fe_err_vld_i,
     input logic [ RAILS*8-1:0] bvr_fe_verr_i,
     input logic                bvr_fe_vi_vld_i,
@@ -33,6 +34,8 @@ module bvr_seq_chk #(
   localparam logic [7:0] OV_ONLY = 8'h02;
   localparam int RSVD = 7;
   localparam int DUTY_MAX = 16383;
+  localparam int SETTLE_TIMEOUT = 255;
+  localparam int FALL_CODES = 2;
   localparam real PRESET_TOL_REL = 0.004;
   localparam real PRESET_TOL_ABS = 2.0;
 
@@ -165,6 +168,25 @@ module bvr_seq_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         !run_q[r] && !(tracking && err_vld_q[r]) |-> vset == vset_was);
 
+    // Load seen while stopped: the sample after one that left the code on
+    // the output reads the output's fall over one slot.
+    logic lock_seen;
+    logic falling_seen;
+    wire signed [7:0] verr_was = $signed(verr_q[r*8+:8]);
+    wire full_was = (verr_was == 8'sd127) || (verr_was == -8'sd128);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lock_seen    <= 1'b0;
+        falling_seen <= 1'b0;
+      end else if (tracking && err_vld_q[r]) begin
+        lock_seen    <= !full_was;
+        falling_seen <= lock_seen && !full_was && (verr_was <= -8'(FALL_CODES));
+      end
+    end
+
+    wire [7:0] dead_taken = falling_seen ? 8'd0 : dead_lh;
+
     // Compensator preset
     a_preset_pulse :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,15 +196,51 @@ module bvr_seq_chk #(
       if (rst_n && bvr_seq_preset_o[r]) begin
         a_preset_duty :
         assert (preset_close(bvr_seq_preset_duty_o[r*14+:14], preset_ideal(vset, vin_last),
-                             dead_lh) ||
+                             dead_taken) ||
                 preset_close(bvr_seq_preset_duty_o[r*14+:14], preset_ideal(vset, vin_before),
-                             dead_lh))
+                             dead_taken))
         else
-          $error("rail %0d: preset duty %0d for %0d mV, input code %0d, DT_LH %0d (ideal %0.1f)",
-                 r, bvr_seq_preset_duty_o[r*14+:14], vset, vin_last, dead_lh,
+          $error("rail %0d: preset duty %0d for %0d mV, input code %0d, %0d ticks off (ideal %0.1f)",
+                 r, bvr_seq_preset_duty_o[r*14+:14], vset, vin_last, dead_taken,
                  preset_ideal(vset, vin_last));
       end
     end
+
+    // Soft-start exit: a sample within one code, taken after a boundary that
+    // closed a whole period of switching at the target, or 255 periods on
+    wire [9:0] target = bvr_regs_vset_i[r*10+:10];
+    wire at_target = (state == SOFT_START) && (vset == target);
+    wire signed [7:0] verr_now = $signed(bvr_fe_verr_i[r*8+:8]);
+    logic switched_at_target;
+    logic near_seen;
+    int   periods_at_target;
+    logic exit_allowed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        switched_at_target <= 1'b0;
+        near_seen          <= 1'b0;
+        periods_at_target  <= 0;
+        exit_allowed       <= 1'b0;
+      end else begin
+        exit_allowed <= near_seen || (periods_at_target == SETTLE_TIMEOUT);
+        if (!at_target) begin
+          switched_at_target <= 1'b0;
+          near_seen          <= 1'b0;
+          periods_at_target  <= 0;
+        end else begin
+          if (bvr_dpwm_period_i && nactive == NACT_FULL) switched_at_target <= 1'b1;
+          if (bvr_fe_err_vld_i[r])
+            near_seen <= switched_at_target && (verr_now >= -8'sd1) && (verr_now <= 8'sd1);
+          if (bvr_dpwm_period_i && switched_at_target && periods_at_target != SETTLE_TIMEOUT)
+            periods_at_target <= periods_at_target + 1;
+        end
+      end
+    end
+
+    a_regulate_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_was == SOFT_START && state == REGULATE |-> exit_allowed);
 
     a_vset_slew :
     assert property (@(posedge clk) disable iff (!rst_n)
