@@ -513,6 +513,7 @@ module tb_top;
 `ifndef BVR_NO_PROT_TESTS
 `include "tests_prot.svh"
 `include "tests_restart.svh"
+`include "tests_start_4p2.svh"
 `include "tests_regs.svh"
 `include "tests_race.svh"
 `endif
@@ -591,6 +592,9 @@ module tb_top;
 `ifndef BVR_NO_PROT_TESTS
   `BVR_PROT_TESTS
   `BVR_RESTART_TESTS
+  if (RAILS == 2) begin : g_4p2_start_tests
+    `BVR_START_4P2_TESTS
+  end
   `BVR_REGS_TESTS
   `BVR_RACE_TESTS
 `endif

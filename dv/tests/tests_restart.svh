@@ -92,6 +92,60 @@ task automatic restart_watch_begin();
 endtask
 
 // -----------------------------------------------------------------------------
+// Start monitor, one rail
+// -----------------------------------------------------------------------------
+// Lowest output before REGULATE, output range from the cycle the rail enters
+// REGULATE, and the highest current of the rail's phases.
+bit  start_on;
+int  start_watched;
+bit  start_regulating;
+real start_low;
+real start_reg_low;
+real start_reg_high;
+real start_il_high;
+
+initial start_on = 1'b0;
+
+always @(posedge clk) begin
+  if (start_on) begin
+    if (!start_regulating && rail_state(start_watched) == BVR_RAIL_REGULATE) start_regulating = 1'b1;
+    if (start_regulating) begin
+      if (u_plant.vout[start_watched] < start_reg_low) start_reg_low = u_plant.vout[start_watched];
+      if (u_plant.vout[start_watched] > start_reg_high) start_reg_high = u_plant.vout[start_watched];
+    end else if (u_plant.vout[start_watched] < start_low) begin
+      start_low = u_plant.vout[start_watched];
+    end
+    for (int p = 0; p < 6; p++)
+      if (u_plant.rail_of[p] == start_watched && u_plant.il[p] > start_il_high)
+        start_il_high = u_plant.il[p];
+  end
+end
+
+task automatic start_watch_begin(int rail);
+  start_watched    = rail;
+  start_regulating = 1'b0;
+  start_low        = RESTART_NO_MIN;
+  start_reg_low    = RESTART_NO_MIN;
+  start_reg_high   = -RESTART_NO_MIN;
+  start_il_high    = -RESTART_NO_MIN;
+  start_on         = 1'b1;
+endtask
+
+// One result line, and the 30 mV band from the cycle of REGULATE on
+task automatic start_watch_end(int mv, bit check_band_30, string what);
+  real target;
+  start_on = 1'b0;
+  target   = 1.0e-3 * real'(mv);
+  $display("RESULT %s: lowest output %.4f V before REGULATE, %.4f to %.4f V from REGULATE, highest phase current %.2f A",
+           what, start_low, start_reg_low, start_reg_high, start_il_high);
+  tb_check(start_regulating, $sformatf("%s: REGULATE never reached", what));
+  if (check_band_30)
+    tb_check(start_reg_low >= target - RESTART_BAND_V && start_reg_high <= target + RESTART_BAND_V,
+             $sformatf("%s: output %.4f to %.4f V from REGULATE, outside %.0f mV of %.3f V", what,
+                       start_reg_low, start_reg_high, 1.0e3 * RESTART_BAND_V, target));
+endtask
+
+// -----------------------------------------------------------------------------
 // Checks
 // -----------------------------------------------------------------------------
 // The output may move from its charged level to the target, so the band runs
@@ -179,6 +233,7 @@ task automatic run_restart_charged(int mv);
   v_clear = u_plant.vout[0];
   $display("[%0d] %s: output %.4f V at the clear", cycle_count, what, v_clear);
   restart_watch_begin();
+  start_watch_begin(0);
   apb_write(BVR_REG_FAULT0, 32'd1 << BVR_FLT_STAGE);
   apb_write(BVR_REG_IRQ_STATUS, 32'd1);
   apb_read(BVR_REG_FAULT0, data);
@@ -186,6 +241,7 @@ task automatic run_restart_charged(int mv);
 
   restart_wait_regulate(v_clear, mv, what);
   wait_periods(RESTART_HOLD);
+  start_watch_end(mv, 1'b0, what);
   restart_check(v_clear, mv, what);
 endtask
 
@@ -212,9 +268,11 @@ task automatic run_precharged(int from_mv, int mv);
   wait_cycles(8);
   apb_write(BVR_REG_IRQ_ENABLE, 32'h1F);
   restart_watch_begin();
+  start_watch_begin(0);
   prot_enable_rail(0, mv);
   restart_wait_regulate(v_from, mv, what);
   wait_periods(RESTART_HOLD);
+  start_watch_end(mv, 1'b0, what);
   restart_check(v_from, mv, what);
 endtask
 
@@ -249,6 +307,7 @@ task automatic run_start_heavy(real v_from);
   apb_read(BVR_REG_OC_CNT, cuts_before);
 
   restart_watch_begin();
+  start_watch_begin(0);
   set_load(0, HEAVY_LOAD_A);
   prot_enable_rail(0, HEAVY_MV);
   restart_wait_regulate(v_from, HEAVY_MV, what);
@@ -260,6 +319,7 @@ task automatic run_start_heavy(real v_from);
 
   check_band(0, 1.0e-3 * real'(HEAVY_MV), LOOP_BAND_V, what);
   restart_watch = 1'b0;
+  start_watch_end(HEAVY_MV, 1'b1, what);
   apb_read(BVR_REG_OC_CNT, cuts_after);
   cuts = int'(cuts_after[15:0]) - int'(cuts_before[15:0]);
   $display("[%0d] %s: %0d overcurrent cuts, highest phase current %.2f A", cycle_count, what, cuts,
@@ -268,7 +328,8 @@ task automatic run_start_heavy(real v_from);
   tb_check(restart_started, $sformatf("%s: soft start never began", what));
   tb_check(!restart_fault_seen, $sformatf("%s: rail faulted", what));
   tb_check(!restart_crowbar_seen, $sformatf("%s: crowbar fired", what));
-  tb_check(cuts <= HEAVY_CUTS_MAX, $sformatf("%s: %0d overcurrent cuts", what, cuts));
+  if (v_from > 0.0) tb_check(cuts == 0, $sformatf("%s: %0d overcurrent cuts", what, cuts));
+  else tb_check(cuts <= HEAVY_CUTS_MAX, $sformatf("%s: %0d overcurrent cuts", what, cuts));
 endtask
 
 task automatic test_start_heavy();

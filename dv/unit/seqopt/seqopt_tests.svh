@@ -14,9 +14,27 @@ task automatic err_sample(int r, int code, int duty_now);
   step(20);
 endtask
 
+// Enable every rail and feed zero-error samples until all regulate
+task automatic start_rails(int max_periods);
+  bit all_regulate;
+  sync_rail_en = '1;
+  regs_rail_en = '1;
+  for (int i = 0; i < max_periods * PERIOD; i++) begin
+    all_regulate = 1'b1;
+    for (int r = 0; r < RAILS; r++) if (state_of(r) != REGULATE) all_regulate = 1'b0;
+    if (all_regulate) break;
+    for (int r = 0; r < RAILS; r++) verr[r] = '0;
+    err_vld = (i % 7 == 0) ? '1 : '0;
+    step();
+  end
+  err_vld = '0;
+  for (int r = 0; r < RAILS; r++) expect_eq("state after start", state_of(r), REGULATE);
+endtask
+
 task automatic test_seq_soft_start();
   int ss_periods[RAILS];
   bit in_regulate[RAILS];
+  bit started[RAILS];
   int all_regulate;
 
   for (int r = 0; r < RAILS; r++) begin
@@ -24,35 +42,42 @@ task automatic test_seq_soft_start();
     slew[r] = 8'd3;
     ss_periods[r] = 0;
     in_regulate[r] = 0;
+    started[r] = 0;
   end
   step(7);
 
-  // A zero error lets soft start end as soon as the target is reached
+  // No start before a sample taken while enabled
   for (int r = 0; r < RAILS; r++) err_sample(r, 0, 1000);
   sync_rail_en = '1;
   regs_rail_en = '1;
-  step();
-  for (int r = 0; r < RAILS; r++) begin
-    expect_eq("state after enable", state_of(r), SOFT_START);
-    expect_eq("vset after enable", vset_of(r), 0);
-  end
+  step(3);
+  for (int r = 0; r < RAILS; r++) expect_eq("state before a fresh sample", state_of(r), OFF);
 
-  // Count boundaries spent in soft start
+  // Zero samples from here on. The rail starts on the first and regulates
+  // on the first sample after the boundary that closes a whole period at the
+  // target, one boundary after the code arrives.
   all_regulate = 0;
   for (int i = 0; i < 200 * PERIOD && all_regulate < RAILS; i++) begin
     for (int r = 0; r < RAILS; r++) begin
+      if (state_of(r) == SOFT_START && !started[r]) begin
+        started[r] = 1;
+        expect_eq("vset at the start", vset_of(r), 0);
+      end
       if (state_of(r) == SOFT_START && period) ss_periods[r]++;
       if (state_of(r) == REGULATE && !in_regulate[r]) begin
         in_regulate[r] = 1;
         all_regulate++;
-        expect_eq("boundaries in soft start", ss_periods[r], 3 * int'(target[r]));
+        expect_eq("boundaries in soft start", ss_periods[r], 3 * int'(target[r]) + 1);
         expect_eq("vset at regulate", vset_of(r), int'(target[r]));
       end
       if (state_of(r) == SOFT_START && ss_periods[r] > 0 && !period)
         expect_eq("soft-start count", nact_of(r), n_full(r));
+      verr[r] = '0;
     end
+    err_vld = (i % 7 == 0) ? '1 : '0;
     step();
   end
+  err_vld = '0;
   if (all_regulate != RAILS) fail("rails did not reach regulation");
 
   // Lower the target by 2 mV
@@ -93,7 +118,7 @@ task automatic test_seq_soft_start();
   step(5);
   for (int r = 0; r < RAILS; r++) expect_eq("state with pin low", state_of(r), OFF);
   sync_rail_en = '1;
-  step();
+  err_sample_all(0);
   for (int r = 0; r < RAILS; r++) expect_eq("state with both high", state_of(r), SOFT_START);
 endtask
 
@@ -112,10 +137,7 @@ task automatic test_seq_shed();
     irail[r]    = 13'sd10;
   end
   for (int r = 0; r < RAILS; r++) err_sample(r, 0, 1000);
-  sync_rail_en = '1;
-  regs_rail_en = '1;
-  repeat (8) past_boundary();
-  for (int r = 0; r < RAILS; r++) expect_eq("state", state_of(r), REGULATE);
+  start_rails(40);
 
   // Forced count, clamped to the rail
   for (int r = 0; r < RAILS; r++) force_n[r] = 3'd1;
@@ -365,9 +387,7 @@ task automatic test_dtopt_ceiling();
   check_store = 1'b1;
   for (int r = 0; r < RAILS; r++) target[r] = 10'd2;
   for (int r = 0; r < RAILS; r++) err_sample(r, 0, 1000);
-  sync_rail_en = '1;
-  regs_rail_en = '1;
-  repeat (6) past_boundary();
+  start_rails(40);
 
   for (int r = 0; r < RAILS; r++) begin
     int p;
@@ -445,9 +465,8 @@ task automatic test_seq_frozen();
   end
   step(7);
   for (int r = 0; r < RAILS; r++) err_sample(r, 0, 1000);
-  sync_rail_en = '1;
-  regs_rail_en = '1;
-  for (int i = 0; i < 20 * PERIOD; i++) step();
+  start_rails(40);
+  for (int i = 0; i < 10 * PERIOD; i++) step();
 
   for (int r = 0; r < RAILS; r++) begin
     expect_eq("state before the frozen code", state_of(r), REGULATE);
@@ -487,8 +506,12 @@ task automatic test_seq_frozen();
     expect_eq("duty held 300 ticks away", int'(fault_of(r)), 1 << FLT_ERR_FROZEN);
     expect_eq("all-off on a frozen code", int'(seq_all_off[r]), 1);
     clear_faults(r, 8'(1 << FLT_ERR_FROZEN));
-    err_sample(r, 0, 1000);
-    for (int i = 0; i < 40 * PERIOD; i++) step();
+    for (int i = 0; i < 40 * PERIOD; i++) begin
+      err_vld[r] = (i % 7 == 0);
+      verr[r]    = '0;
+      step();
+    end
+    err_vld[r] = 1'b0;
 
     // A set-point ramp restarts the reference on every sample
     expect_eq("state after restart", state_of(r), REGULATE);
@@ -526,6 +549,16 @@ task automatic expect_near(string what, int r, int got, int ideal);
   int want;
   tol  = 2 + ideal / 250;
   want = ideal - int'(opt_dt_lh[((r == 0) ? 0 : 4)*8+:8]);
+  if (want < 0) want = 0;
+  if (got < want - tol || got > want + tol)
+    fail($sformatf("%s is %0d, expected %0d +- %0d", what, got, want, tol));
+endtask
+
+task automatic expect_near_dead(string what, int got, int ideal, int dead);
+  int tol;
+  int want;
+  tol  = 2 + ideal / 250;
+  want = ideal - dead;
   if (want < 0) want = 0;
   if (got < want - tol || got > want + tol)
     fail($sformatf("%s is %0d, expected %0d +- %0d", what, got, want, tol));
@@ -578,6 +611,7 @@ task automatic test_seq_track();
     vin = 12'(vins[v]);
     err_sample_all(-100 + 10 * v);
     regs_rail_en = '1;
+    err_sample_all(0);
     step(8);
     for (int r = 0; r < RAILS; r++) begin
       expect_eq($sformatf("state at input code %0d", vins[v]), state_of(r), SOFT_START);
@@ -589,4 +623,128 @@ task automatic test_seq_track();
     step();
   end
   vin = 12'd2500;
+  step(8);
+
+  // A fresh sample two codes below the code the previous one set marks a
+  // loaded output, and the preset keeps DT_LH
+  err_sample_all(0);
+  err_sample_all(-2);
+  regs_rail_en = '1;
+  err_sample_all(-3);
+  step(8);
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state on a falling output", state_of(r), SOFT_START);
+    expect_eq("presets on a falling output", preset_count[r], 5);
+    expect_near_dead("preset duty on a falling output", preset_duty[r],
+                     ideal_duty(preset_vset[r], 2500), 0);
+  end
+
+  // One code is taken as noise
+  regs_rail_en = '0;
+  step();
+  err_sample_all(0);
+  regs_rail_en = '1;
+  err_sample_all(-1);
+  step(8);
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state on a steady output", state_of(r), SOFT_START);
+    expect_eq("presets on a steady output", preset_count[r], 6);
+    expect_near("preset duty on a steady output", r, preset_duty[r],
+                ideal_duty(preset_vset[r], 2500));
+  end
+
+  // A falling sample right after a full-scale one is a catch-up, not a fall
+  regs_rail_en = '0;
+  step();
+  err_sample_all(127);
+  regs_rail_en = '1;
+  err_sample_all(-20);
+  step(8);
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state after a catch-up", state_of(r), SOFT_START);
+    expect_eq("presets after a catch-up", preset_count[r], 7);
+    expect_near("preset duty after a catch-up", r, preset_duty[r],
+                ideal_duty(preset_vset[r], 2500));
+  end
+  regs_rail_en = '0;
+  step();
+endtask
+
+// ---------------------------------------------------------------------------
+// Soft-start exit on a charged output at the target
+// ---------------------------------------------------------------------------
+// The start sample puts the code on the target at once. A sample in the first
+// period of soft start precedes switching and never counts, and neither does
+// one in the period the phases first switch.
+task automatic feed_until_boundary(int code);
+  int i;
+  i = 0;
+  for (int r = 0; r < RAILS; r++) verr[r] = 8'(code);
+  do begin
+    err_vld = (i % 5 == 0) ? '1 : '0;
+    i++;
+    step();
+  end while (!period);
+  err_vld = '0;
+  step();
+endtask
+
+// One sample on every rail, placed a few cycles after a boundary so that the
+// start lands well inside a period
+task automatic start_after_boundary();
+  to_boundary();
+  step(2);
+  for (int r = 0; r < RAILS; r++) verr[r] = '0;
+  err_vld = '1;
+  step();
+  err_vld = '0;
+  step(5);
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state after the start", state_of(r), SOFT_START);
+    expect_eq("code at the start", vset_of(r), 800);
+    expect_eq("count before the first boundary", nact_of(r), 0);
+  end
+  to_boundary();
+  step();
+  for (int r = 0; r < RAILS; r++) expect_eq("count in soft start", nact_of(r), n_full(r));
+endtask
+
+task automatic test_seq_exit();
+  for (int r = 0; r < RAILS; r++) begin
+    target[r] = 10'd800;
+    slew[r]   = 8'd1;
+  end
+  step(7);
+  for (int i = 0; i < 3; i++) err_sample_all(127);
+  err_sample_all(19);
+  sync_rail_en = '1;
+  regs_rail_en = '1;
+  start_after_boundary();
+
+  // Zero samples in the first switching period do not count
+  feed_until_boundary(0);
+  for (int r = 0; r < RAILS; r++)
+    expect_eq("state after the first switching period", state_of(r), SOFT_START);
+
+  // Samples two codes off hold soft start, a near one ends it
+  feed_until_boundary(-2);
+  for (int r = 0; r < RAILS; r++) expect_eq("state on a far sample", state_of(r), SOFT_START);
+  err_sample_all(1);
+  for (int r = 0; r < RAILS; r++) expect_eq("state on a near sample", state_of(r), REGULATE);
+
+  // With only far samples the rail regulates 255 periods after that boundary
+  regs_rail_en = '0;
+  step();
+  err_sample_all(0);
+  regs_rail_en = '1;
+  start_after_boundary();
+  feed_until_boundary(3);
+  for (int i = 0; i < 254; i++) feed_until_boundary(3);
+  step(2);
+  for (int r = 0; r < RAILS; r++) expect_eq("state before the timeout", state_of(r), SOFT_START);
+  feed_until_boundary(3);
+  step(2);
+  for (int r = 0; r < RAILS; r++) expect_eq("state after the timeout", state_of(r), REGULATE);
+  regs_rail_en = '0;
+  step();
 endtask
