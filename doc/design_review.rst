@@ -250,6 +250,28 @@ that follows.
      - ``unit-dtopt dtopt_flat_max`` (loss flat over the whole range,
        steps 16, 32, 64, 32, the rail converges at 205 ticks),
        ``unit-dtopt dtopt_double``
+   * - DR-34
+     - Started into 60 A from a charged 0.8 V output, the rail entered
+       REGULATE in the cycle after the start, on an error sample read before
+       its phases had switched, and its preset took DT_LH off as at light
+       load. The output fell to 0.7318 V at full gain while the inductor
+       currents rose from zero.
+     - High
+     - Soft start counts only error samples that follow a period boundary
+       closing a whole period of switching at the target, and enters
+       REGULATE on the first of them within one code. A rail starts only
+       after an error sample taken while it is enabled. When that sample
+       shows the output falling by two codes or more over one slot, the
+       preset is the full duty without the DT_LH correction. The rail
+       current is zero at every start, so it cannot set the preset. The
+       output still falls to 0.680 V in soft start, which runs at reduced
+       gain, and that is listed as a known issue.
+     - ``6p start_heavy_charged`` (0.680 V lowest before REGULATE, 0.7984
+       to 0.8134 V from REGULATE, no cut), ``4p2 start_heavy_charged_a``
+       and ``_b``, ``unit-seqopt seq_exit``, ``unit-seqopt seq_track``,
+       and the light-load starts ``6p restart_800``,
+       ``6p precharge_500_800``, ``6p precharge_1000_600``,
+       ``6p start_heavy``, ``4p2 reset_restart``, ``4p2 fault_restart``
 
 3. Second Review
 ================
@@ -279,7 +301,8 @@ with its state and the test that covers it.
        the whole error, so the code follows the output and soft start ramps
        from there to the target in either direction. The compensator history
        is preset to the duty for that code, formed from the input voltage
-       through a reciprocal table and less DT_LH.
+       through a reciprocal table and less DT_LH while the output holds its
+       charge (DR-34).
      - ``6p restart_800``, ``6p restart_1000``, ``6p precharge_500_800``,
        ``6p precharge_1000_600``, ``6p start_heavy``, ``6p
        start_heavy_charged``, ``4p2 reset_restart``, ``unit-seqopt
