@@ -539,14 +539,19 @@ when the current exceeds ``THRk + HYST`` and down when it falls below
 change every edge of the rail loads its learned optimum for the new band when
 one is valid, and otherwise the table entry of the band and edge type, clamped
 to its floors. A dead-time write from software (``DT_CMD``) loads that phase's
-two edges at the next period boundary.
+two edges at the next period boundary, whether or not ``OPT_EN`` is set. The
+optimizer takes A from the live values when it starts a decision, so after
+``DT_CMD`` has been written with the optimizer disabled, its first decision
+starts from the written values and not from 205 ticks.
 
 A qualified shoot-through event on phase ``i`` is charged to the cycle of that
 phase that produced it. This is the last cycle whose ``bvr_dpwm_start`` came in
 or before the clock cycle in which the flag was first high at ``bvr_shoot_i``.
-The qualified event follows that clock cycle by 4 cycles (two synchronizer
-stages and two of qualification), so in terms of the event it is the last cycle
-that started at least 4 cycles earlier. When the power stage raises its flag in
+The qualified event (``bvr_prot_shoot``) is high exactly 4 cycles after that
+clock cycle (two synchronizer stages and two of qualification), so in terms of
+the event it is the last cycle that started at least 4 cycles earlier. A flag
+first high in the cycle of a ``bvr_dpwm_start`` is charged to the cycle that
+starts there, and one first high in the cycle before it to the previous cycle. When the power stage raises its flag in
 the clock cycle of the offending edge, this is the cycle that owned the edge,
 because the LS-on edge of a cycle lies at least ``32 + MIN_PULSE`` ticks before
 the next start and the HS-on edge never precedes its own start.
@@ -554,7 +559,9 @@ the next start and the HS-on edge never precedes its own start.
 A cycle is charged with the dead times it was latched with (``bvr_dpwm_latch``)
 and with the edges of its phase that the optimizer group held at a B setting
 shorter than A at that latch. The edges an event backs off follow from that
-cycle, as the table below shows.
+cycle alone, as the table below shows. A cycle latched with no group running,
+with the group at its A setting, or with a group on other edges or on the other
+rail shortened neither edge of phase ``i``, so the event backs off both.
 
 ====================================================  ====================
 Cycle latched with                                    Edges backed off
@@ -582,8 +589,9 @@ phase, because the phase may already have latched its next cycle with the old
 dead times and flag once more. A held phase's events are still counted and
 still flag the estimator window, but they cause no back-off, floor raise, rail
 fault or group abort. The hold ends with the first ``bvr_dpwm_start`` of the
-phase whose ``bvr_dpwm_latch`` came in a cycle after the boundary cycle, and an
-event in the cycle of that start is still ignored. A latch in the boundary cycle
+phase whose ``bvr_dpwm_latch`` came in a cycle after the boundary cycle. An
+event (``bvr_prot_shoot``) in the cycle of that start is still ignored, and one
+in the following cycle acts. A latch in the boundary cycle
 itself sees the old values and does not end the hold. Reset clears every hold.
 
 Where events meet at one period boundary on one edge, they are applied in the
@@ -599,40 +607,106 @@ a software floor write in the same period.
 10.1 Groups and windows
 -----------------------
 
-The estimator measures input power over a group of four windows A1, B1, B2 and
-A2, each ``W = 32 (WIN + 1)`` periods long and each preceded by ``SETTLE``
-periods that are not accumulated. A group starts at the first period boundary
-after the optimizer's start is accepted. The optimizer applies the B setting at
-the boundary where B1's settle starts and returns to A where A2's settle
-starts. Every window holds ``2W`` products of 12 x 12 bits in a 35-bit sum. The
-V and I sample instants walk across one phase slot over 32 periods, so the
-remaining ripple averages out over every window. While no group runs, the
-estimator runs back-to-back monitor windows of ``W`` periods with the same
-flags, so the optimizer can see a clean window pass.
+The estimator measures input power over a group of four windows, named W1 to
+W4 in time order. Each window is ``W = 32 (WIN + 1)`` periods long and is
+preceded by ``SETTLE`` periods that are not accumulated. Every window holds
+``2W`` products of 12 x 12 bits in a 35-bit sum. The V and I sample instants
+walk across one phase slot over 32 periods, so the remaining ripple averages
+out over every window. While no group runs, the estimator runs back-to-back
+monitor windows of ``W`` periods with the same window flags, so the optimizer
+can see a clean window pass.
 
-10.2 Statistics
+The optimizer starts a group with a one-cycle pulse (``bvr_opt_group_start``)
+that carries the group's order (``bvr_opt_group_order``) and a mark for the
+first group of a decision (``bvr_opt_group_first``). The estimator accepts the
+start when it is not busy and ignores it otherwise. It is busy
+(``bvr_pe_busy``) from the cycle after the accept through the cycle of the
+group result (section 10.5) or of an abort. A group runs in one of the two
+orders below, and the estimator tells the optimizer at which period boundaries
+to apply B and to return to A (``bvr_pe_apply_b``, ``bvr_pe_apply_a``, high in
+the boundary cycle).
+
+=====  ========  ========================  ===================================
+Order  Windows   Apply B at the start of   Return to A at
+=====  ========  ========================  ===================================
+0      A-B-B-A   W2's settle               W4's settle
+1      B-A-A-B   W1's settle and W4's      W2's settle and the boundary that
+                 settle                    ends W4
+=====  ========  ========================  ===================================
+
+With ``SETTLE`` = 0 a window's settle starts at the boundary that starts the
+window.
+
+10.2 Lead-in
+------------
+
+The group begins, with the start of W1's settle, after a lead-in of ``L``
+whole periods drawn at the accept. ``L`` runs from 0 to ``2^m - 1``, with
+``2^m`` the largest power of two not above ``W + SETTLE`` (``WIN`` and
+``SETTLE`` as live in the accept cycle), so ``m`` is 8 with the reset values.
+The lead-in puts a periodic disturbance at a random phase against the windows
+of each group.
+
+``L`` comes from a 16-bit Fibonacci LFSR with the polynomial
+``x^16 + x^14 + x^13 + x^11 + 1`` and the reset seed ``0xACE1``. One step
+forms ``b = s[0] ^ s[2] ^ s[3] ^ s[5]`` and shifts it in from the top
+(``s <= {b, s[15:1]}``). Every accepted start advances the LFSR by exactly 16
+steps, so the state from the next cycle on is 16 new sequence bits, and
+``L`` is its low ``m`` bits. An abort does not rewind the LFSR, and only reset
+reseeds it. The first state drawn after reset is therefore the seed advanced
+by 16 steps.
+
+The lead-in ends, and the group begins, at the ``(L + 1)``-th period boundary
+after the accept cycle (``bvr_pe_group_begin``). A boundary in the accept cycle
+itself does not count, so ``L = 0`` begins the group at the first boundary
+after the accept. The lead-in periods belong to no group. The monitor windows
+go on through them, closing and reporting as usual, and the monitor window
+still open when the group begins is dropped without a report.
+
+10.3 Statistics
 ---------------
 
-From the window sums, ``dP = B1 + B2 - A1 - A2`` and
-``Z = A1 - 3 B1 + 3 B2 - A2`` are formed exactly, shifted right arithmetically
-by 8 and saturated to ``+-(2^23 - 1)``. ``Z`` is free of the level, of the A-to-B
-step and of linear and quadratic drift, and its variance is five times that of
-``dP``. With the truncated values, the running variance is
-``V <- V + floor((Z^2 - V) / 2^VAR_SHIFT)``, a 46-bit value updated only by clean
-groups. The verdict compares ``5 dP^2`` with ``k^2 V``, using ``V`` from before
-the update and ``k = K / 16``. It is "B better" when ``dP < 0`` and
-``5 dP^2 > k^2 V``, "A better" when ``dP > 0`` and the same holds, and
-inconclusive otherwise. The verdict is ready 43 cycles after the boundary that
-ends A2. ``V`` reads ``VAR_INIT`` after reset and after a write to
-``PE_VAR_INIT`` goes live, until the next clean group.
+From the window sums, the contrasts below are formed exactly, shifted right
+arithmetically by 8 and saturated to ``+-(2^23 - 1)``.
 
-10.3 Window flags
------------------
+=====  =============================  =============================
+Order  dP (B windows less A windows)  Z
+=====  =============================  =============================
+0      ``W2 + W3 - W1 - W4``          ``W1 - 3 W2 + 3 W3 - W4``
+1      ``W1 + W4 - W2 - W3``          ``W1 - 3 W2 + 3 W3 - W4``
+=====  =============================  =============================
+
+``Z`` is free of the level, of the A-to-B step and of linear and quadratic
+drift, and its variance is five times that of ``dP``. With the truncated
+values, the running variance is ``V <- V + floor((Z^2 - V) / 2^VAR_SHIFT)``, a
+46-bit value updated only by clean groups. ``V`` reads ``VAR_INIT`` after reset
+and after a write to ``PE_VAR_INIT`` goes live, until the next clean group.
+
+The estimator also keeps the pooled sum ``S`` of the truncated ``dP`` of the
+clean groups of the current decision and their count ``n``. Both are cleared
+at the accept of a start marked first, and that group then adds to them as any
+other. A clean group adds its ``dP`` to ``S`` and one to ``n``. A flagged group
+changes neither. ``n`` saturates at 31, and a clean group that finds ``n`` at
+31 leaves ``S`` unchanged. ``S`` is a 29-bit signed value.
+
+A clean group of order 1 completes a pair, and the pooled test then runs on
+``S`` and ``n`` including that group, with ``V`` from before that group's
+update and ``k = K / 16``. In integers, the test holds when
+
+``5 * S^2 * 256 > n * K^2 * V``
+
+and the verdict is "B better" when ``S < 0`` and the test holds, "A better"
+when ``S > 0`` and the test holds, and inconclusive otherwise. A clean group of
+order 0 and a flagged group of either order run no test.
+
+10.4 Flags
+----------
 
 A window is flagged by any of the events below inside its settle or
-accumulated periods, or by its reject or load test. A group with a flagged
-window yields no verdict and leaves ``V`` unchanged. A rail that stays OFF or in
-FAULT for the whole window adds no flag.
+accumulated periods, or by its reject or load test. A rail that stays OFF or in
+FAULT for the whole window adds no flag. A window's span runs from the
+boundary cycle that starts its settle up to, and not including, the boundary
+cycle that ends it, and a monitor window's from its start boundary.
 
 =========================  ===================================================
 Source                     Condition
@@ -641,15 +715,67 @@ Error band                 Error sample of a rail in REGULATE with
                            ``|error| > ERR_BAND``
 Rail state                 Any state change, or any rail in SOFT_START
 Phase count, load band     Any change
-Shoot-through, DT_CMD and  Any event or write
+Shoot-through, DT_CMD and  Any event (``bvr_prot_shoot``) or write
 FLOOR writes
-Rejects                    Window input V and I rejects above ``REJ_LIMIT``
+Rejects                    Input V and I rejects of the window's accumulated
+                           periods above ``REJ_LIMIT``
 Load                       Window rail-current sum differs from the previous
-                           window's by more than ``LOAD_DELTA x W``
+                           window's by more than ``LOAD_DELTA x W``, on any
+                           rail
 =========================  ===================================================
 
-A1, and the first monitor window after reset or an abort, have no previous
-window for the load test.
+A rail's window current sum is the sum of the ``IRAIL`` values published
+during the window's accumulated periods (one per period). W1, and the first
+monitor window after reset or an abort, have no previous window for the load
+test. Rejects in settle periods enter no window, because held samples there
+are not accumulated.
+
+A group is flagged when any of its four windows is flagged, so every event of
+the table counts from the boundary that starts W1's settle to the boundary
+that ends W4, settle periods included and lead-in excluded. It is also flagged
+when a rail was in REGULATE in the boundary cycle that begins the group and is
+not in REGULATE in the boundary cycle that ends W4, and when its load contrast
+exceeds the limit below.
+
+The load contrast is
+
+``C = sum over rails r of VSET_r * (IB_r - IA_r)``
+
+over the rails in REGULATE in the boundary cycle that ends W4. ``VSET_r`` is
+the rail's set-point code in mV (``bvr_vset_code_o``) in that cycle, and
+``IB_r`` and ``IA_r`` are the sums of the rail's window current sums over its B
+windows and over its A windows. ``C`` is in units of 0.1 mW x period, and
+``C / 2W`` is the mean output power of the B windows less that of the A
+windows. The group is flagged when ``|C| > 2W x LIMIT``, with ``LIMIT``
+(``PE_CONTRAST``) in 0.1 mW.
+
+The reset value of ``LIMIT`` is 500 (50 mW). At steady load the contrast is
+set by the noise of the phase-current samples (1 LSB, 100 mA rms, on each of
+six phases once per period), which gives ``C / 2W`` a standard deviation of
+about 13 mW at 0.8 V and ``W`` = 256, so the reset limit is about four sigma
+and flags about one steady group in 10,000. A contrast just under the limit
+leaves a bias of up to about 55 mW of input power (50 mW over the stage
+efficiency) on the B-less-A difference of a group, which is why a load that
+turns round or toggles inside a group must be flagged. A ramp of 1 A per
+window that turns round in mid-group gives about 800 mW, and a 5 A toggle at
+the window rate up to 2 W. A linear ramp gives a contrast near zero and leaves
+its quadratic residue to the mirrored orders of a decision (section 11.1).
+
+10.5 Group result
+-----------------
+
+The estimator reports every group that ends without an abort exactly 72 cycles
+after the boundary cycle that ends W4 (``bvr_pe_verdict_vld``). In that cycle
+``bvr_pe_group_flag`` shows whether the group was flagged, ``bvr_pe_pair_done``
+whether the pooled test ran, and ``bvr_pe_verdict`` the test's verdict (0 when
+no test ran). ``dP``, ``Z``, ``C``, ``S``, ``n`` and a clean group's new ``V``
+are shown from the same cycle. A flagged group yields no verdict and leaves
+``V``, ``S`` and ``n`` unchanged.
+
+An abort (``bvr_opt_group_abort``) acts while the estimator is busy, in the
+lead-in, the windows or the 72 cycles after W4. It ends the group with no
+result and no change to ``V``, ``S`` or ``n``, and the estimator starts a new
+monitor window at the next boundary.
 
 11. Dead-Time Optimizer
 =======================
@@ -658,69 +784,111 @@ window for the load test.
 --------------
 
 The optimizer serves a rail that has been in REGULATE for ``OPT_SETTLE``
-periods, with ``OPT_EN`` set. A decision perturbs exactly one edge group and
-runs one estimator group. The rail first runs common mode, alternating between
-the group of all HL edges and the group of all LH edges of its switching
-phases. Once both edge types are converged, it runs per-phase trim, with each
-switching edge as its own group in turn, and trim then keeps running as
-tracking. In the 4+2 build the regulating rails take turns, one group per
-decision, and a rail that is OFF or in FAULT gets no turn.
+periods, with ``OPT_EN`` set. A decision perturbs exactly one edge group, and
+no dead time moves before the decision ends. The rail first runs common mode,
+alternating between the group of all HL edges and the group of all LH edges of
+its switching phases, starting with HL. Once both edge types are converged, it
+runs per-phase trim, with each switching edge as its own group in turn, and
+trim then keeps running as tracking. Trim takes the rail's switching edges in
+the order of their number (``2p`` for LH and ``2p + 1`` for HL of phase ``p``),
+starting from the lowest after the rail's group state is reset, and after each
+decision or clamp skip it goes on to the next switching edge of the rail,
+wrapping. In the 4+2 build the regulating rails take turns, one decision or
+clamp skip each, and a rail that is OFF or in FAULT gets no turn.
 
-The group's B setting is A moved by one step in the current direction (the
-first direction is shorter), clamped to the edge's effective floor and 205.
-When the clamp leaves B equal to A, the group is skipped and its direction
-reverses, with no estimator group. The step follows the rules below.
+At the start of a decision the group's A is its live values, and its B setting
+is A moved by one step in the current direction (the first direction is
+shorter), clamped to the edge's effective floor and 205. When the clamp leaves
+B equal to A on every edge of the group, the group is skipped and its
+direction reverses, with no estimator group. When the clamp would also leave B
+equal to A in the other direction, so that the group is held at its floors and
+at 205, the group is marked converged. A clamp skip is not a decision.
+
+A decision runs pairs of estimator groups on the same A and B. The first group
+of each pair has order 0 (A-B-B-A) and the second order 1 (B-A-A-B), and the
+first group of the decision is marked first. A flagged group is run again in
+the same order. When a pair completes (section 10.3), a passing test ends the
+decision with its verdict, and an inconclusive test ends it as inconclusive
+once ``PAIRS`` pairs have completed (``PAIRS`` as live when the pair completes,
+0 acting as 1). Otherwise the next pair starts. The optimizer issues each start
+5 cycles after a period boundary at which it is idle and not frozen (section
+11.2) and the estimator is not busy, so the next group of a decision follows
+the previous result at the first such boundary. An accepted move lands at the
+first boundary after the result that ends the decision.
+
+The step, the direction and convergence follow the decisions, by the rules
+below. Common-mode groups step up to ``MAX_STEP`` and trim groups up to
+``TRIM_MAX_STEP`` (0 acting as 1 in both), and a trim group's first step is
+the smaller of ``START_STEP`` and ``TRIM_MAX_STEP``.
 
 ============================================  =================================
-Verdict                                       Step and setting
+Decision                                      Step and setting
 ============================================  =================================
 B better, same direction as the last accept   B becomes A, step doubles (up to
-                                              ``MAX_STEP``)
+                                              the group's maximum)
 B better, otherwise                           B becomes A
 A better                                      Direction reverses, step halves
                                               (down to 1)
-Inconclusive, before the group's first        Step doubles (up to ``MAX_STEP``)
-reversal, step below ``MAX_STEP``
+Inconclusive, before the group's first        Step doubles (up to the group's
+reversal, step below the group's maximum      maximum)
 Inconclusive, after the first reversal or     Direction reverses, step halves
-at ``MAX_STEP``                               (down to 1)
+at the group's maximum                        (down to 1)
 ============================================  =================================
 
-An inconclusive verdict after the group's first reversal, or with the step
-already at ``MAX_STEP``, is a reversal in every respect, like A better. A step
-that straddles the minimum with equal loss at A and B is therefore halved
-rather than repeated, and a group on a flat loss starts counting toward
+An inconclusive decision after the group's first reversal, or with the step
+already at the group's maximum, is a reversal in every respect, like A better.
+A step that straddles the minimum with equal loss at A and B is therefore
+halved rather than repeated, and a group on a flat loss starts counting toward
 convergence instead of repeating its largest step. Before the first reversal
-an inconclusive verdict doubles the step even after accepts, because a small
+an inconclusive decision doubles the step even after accepts, because a small
 step on a shallow loss (the LH edges at 20 A) can fall below the significance
 test while the loss still falls. A reversal clears the group's last accept, so
 the step doubles on an accept only when the group's last accept was in the same
-direction with no reversal since. A clamp skip is not a decision and is not a
-reversal.
+direction with no reversal since. A clamp skip is not a reversal.
 
 Every accepted value is also written to the rail's current band as a learned
 optimum and marked valid. A group is converged after ``CONV_R`` decisions in a
-row with no accept, counting from (and including) its first reversal.
+row with no accept, counting from (and including) its first reversal, or after
+a clamp skip in both directions. Its converged mark then follows its next
+decision. ``OPT_DECISIONS`` counts decisions that end, with any verdict, and
+not groups, clamp skips or dropped decisions.
 
-A rail reports converged (``OPT_STATUS.CONVERGED``) from the decision that
-converges its second common-mode group, which is also the decision that moves
-it to trim. The bit stays set through tracking and clears only when the rail's
-group state is reset (section 11.2). Trim moves one edge of one phase, so near
-the optimum its signal is a sixth of a common-mode move and its verdicts sit
-close to the noise. ``OPT_STATUS.TRIM_SETTLED`` shows the rail in trim with
-every switching edge's group converged at once, and it can drop again during
-tracking.
+A rail reports converged (``OPT_STATUS.CONVERGED``) from the decision or clamp
+skip that converges its second common-mode group, which also moves it to trim,
+so a rail whose floors are all written to 205 reports converged. The bit stays
+set through tracking and clears only when the rail's group state is reset
+(section 11.2). Trim moves one edge of one phase, so near the optimum its
+signal is a sixth of a common-mode move and its verdicts sit close to the
+noise. ``OPT_STATUS.TRIM_SETTLED`` shows the rail in trim with every switching
+edge's group converged at once, and it can drop again during tracking.
 
-11.2 Freeze and abort
----------------------
+11.2 Freeze, abort and drop
+---------------------------
 
 While the estimator's current window is flagged, the optimizer holds A and
 starts no new group until one window has closed clean. B is not applied while
-frozen, and a B already applied is replaced by A at the next boundary. A
-flagged group yields no decision, and the same group is retried. Clearing
-``OPT_EN``, the rail leaving REGULATE, or a band change aborts the group,
-restores A and resets the rail's group state (start step, direction shorter,
-common mode from HL). A shoot-through event also aborts the running group after
-its back-off (section 9).
+frozen, and a B already applied is replaced by A at the next boundary. The
+group is then flagged and run again as part of the same decision.
+
+A decision is dropped, with no verdict and no move, by the events below. The
+running group is aborted and A restored at the boundary of the event.
+
+==================================================  ===========================
+Event                                               Group state of the rail
+==================================================  ===========================
+``OPT_EN`` cleared, rail leaving REGULATE, or a     Reset (start step,
+band change of the rail                             direction shorter, common
+                                                    mode from HL)
+Shoot-through event that is not held (section 9),   Kept, so the next decision
+on any phase                                        runs the same group
+``DT_CMD`` or ``FLOOR`` write to a phase with an    Kept, so the next decision
+edge in the group, loaded at a boundary             runs the same group
+==================================================  ===========================
+
+A dropped decision does not pass the turn to the other rail. Its next decision
+starts from the live values as they stand after the event, with the estimator's
+pooled sum cleared by the first mark. A write to a phase outside the group only
+flags the running group, which is then run again.
 
 12. Registers
 =============
@@ -757,8 +925,13 @@ counter saturates at 65,535.
 
 ``LEARN`` follows a ``LEARN_SEL`` write without a wait state, so a read right
 after the write returns the newly selected entry. ``PE_STATUS`` latches the
-verdict and the group flag when a verdict is ready, and shows busy and the
-current window flag live. ``PE_VAR_LO`` and ``PE_VAR_HI`` are plain views of a
+verdict, the group flag and the pair mark at every group result, so its
+verdict reads 0 after a group that completed no pair. It shows busy, the
+current window flag, the lead-in, the order of the group running or last run,
+``n`` and the group count of the decision live. The group count counts the
+starts accepted since, and including, the last start marked first, reruns
+included, and saturates at 31. ``PE_SUM`` and ``PE_LOADC`` change at group
+results only. ``PE_VAR_LO`` and ``PE_VAR_HI`` are plain views of a
 value that changes once per group, so software reads HI, LO and HI again and
 retries when HI moved. A write to ``PE_VAR_INIT`` reloads ``V`` in the first
 cycle after the boundary at which it goes live.
@@ -800,9 +973,24 @@ Store loads at one boundary       ``DT_CMD`` and ``FLOOR`` writes meeting an opt
                                   is clamped to the written floor, backed off by ``BACKOFF``
                                   and clamped to the new floor.
 ``PE_VAR_INIT`` and ``V``         The two never fall in one cycle. The reload acts in the first
-                                  cycle after a boundary, and a clean group updates ``V`` 43 to
-                                  46 cycles after the boundary that ends A2. A reload that goes
+                                  cycle after a boundary, and a clean group updates ``V`` 72
+                                  cycles after the boundary that ends W4. A reload that goes
                                   live at that boundary is the old ``V`` of the update.
+``DT_CMD`` or ``FLOOR`` and a     A write loaded at a boundary while a decision runs drops the
+decision                          decision when its phase has an edge in the group, and the
+                                  write wins over the restore of A at that boundary (section
+                                  9 order). A write to another phase flags the running group,
+                                  which is run again.
+``OPT_EN`` and a group result     ``OPT_EN`` cleared at the boundary that ends W4, or in the 72
+                                  cycles after it, aborts the group, and no result follows.
+``OPT_POOL`` and a decision       ``PAIRS`` is read when a pair completes, so a value lowered
+                                  below the pairs already run ends the decision at its next
+                                  pair. ``TRIM_MAX_STEP`` is read when a decision ends and at
+                                  the first step of a trim group.
+``PE_CONTRAST`` and a group       A value that goes live at or before the boundary that ends W4
+                                  applies to that group.
+Start marked first and ``S``      The accept clears ``S`` and ``n`` in the cycle after it, so a
+                                  ``PE_SUM`` read with that cycle as setup cycle returns 0.
 ================================  ============================================================
 
 12.3 Map
@@ -866,8 +1054,15 @@ Address     Name              Access  Reset        Fields
 0x0B0       PE_VAR_HI         RO      0            [13:0] V bits 45:32
 0x0B4       PE_STATUS         RO      0            [1:0] last verdict (1 B better, 2 A better),
                                                    [2] last group flagged, [3] busy,
-                                                   [4] current window flagged
+                                                   [4] current window flagged, [5] ORDER,
+                                                   [6] LEAD, [7] last group completed a pair,
+                                                   [12:8] POOL_N (n), [20:16] GROUPS
 0x0B8       PHASE_STATE       RO      0            [17:0] gate state, 3 bits per phase
+0x0BC       OPT_POOL          RW      0x00001002   [3:0] PAIRS, [15:8] TRIM_MAX_STEP ticks
+0x0C0       PE_CONTRAST       RW      0x000001F4   [15:0] LIMIT, load contrast in 0.1 mW
+0x0C4       PE_SUM            RO      0            Pooled sum S, signed, 29 bits sign-extended
+0x0C8       PE_LOADC          RO      0            Load contrast C of the last group, signed,
+                                                   saturated to 32 bits
 +0x00       VSET              RW      0x00010320   [9:0] TARGET mV, [23:16] SLEW periods per mV
 +0x04       SHED              RW      0x400000     [2:0] FORCE_N, [8] AUTO, [23:16] DWELL periods
 +0x08       SHED_THR          RW      0x00640096   [9:0] ADD_THR, [25:16] SHED_THR (100 mA)
@@ -929,6 +1124,14 @@ Error-to-duty latency            7          Port valid to duty register (8 for
 Overcurrent cut                  2          Port valid to ``oc_cut``
 Rail current                     3          Period boundary to ``IRAIL`` valid
 Trim                             7          Period boundary to new trims
+Shoot-through qualification      4          Port to ``bvr_prot_shoot``
+Group start                      5          Period boundary to
+                                            ``bvr_opt_group_start``
+Lead-in                          0 to       Periods from the first boundary
+                                 2^m - 1    after the accept to the group
+                                            begin (section 10.2)
+Group result                     72         Boundary that ends W4 to
+                                            ``bvr_pe_verdict_vld``
 ===============================  =========  ===================================
 
 15. Observation Points
@@ -955,6 +1158,23 @@ bvr_seq_phase_on           6         Phase switching enables
 bvr_seq_nactive            3R        Active phase count per rail
 bvr_seq_preset             R         High in the first cycle of SOFT_START
 bvr_seq_preset_duty        14R       Preset duty per rail (section 8.3)
-bvr_pe_verdict_vld         1         High in the cycle a verdict is ready
-bvr_pe_verdict             2         Verdict code
+bvr_prot_shoot             6         Qualified shoot-through event per phase
+bvr_opt_group_start        1         Group start request (section 10.1)
+bvr_opt_group_order        1         Order of the requested group, 1 = B-A-A-B
+bvr_opt_group_first        1         Requested group is the first of a decision
+bvr_opt_group_abort        1         Group abort
+bvr_pe_lead                1         High from the cycle after an accept to the
+                                     boundary cycle that begins the group
+bvr_pe_group_begin         1         High in the boundary cycle that begins a
+                                     group (start of W1's settle)
+bvr_pe_order               1         Order of the group running or last run
+bvr_pe_apply_b, _apply_a   1 each    Apply B, return to A, in boundary cycles
+bvr_pe_verdict_vld         1         High in the cycle a group result is ready
+bvr_pe_group_flag          1         With the result, the group was flagged
+bvr_pe_pair_done           1         With the result, the pooled test ran
+bvr_pe_verdict             2         Verdict code, 0 when no test ran
+bvr_pe_sum                 29        Pooled sum ``S``
+bvr_pe_pool_n              5         Clean groups ``n`` in ``S``
+bvr_pe_contrast            32        Load contrast ``C`` of the last group
+bvr_pe_var                 46        Running variance ``V``
 =========================  ========  ==========================================

@@ -48,6 +48,10 @@
 #define BVR_REG_PE_VAR_HI       0x0B0u
 #define BVR_REG_PE_STATUS       0x0B4u
 #define BVR_REG_PHASE_STATE     0x0B8u
+#define BVR_REG_OPT_POOL        0x0BCu
+#define BVR_REG_PE_CONTRAST     0x0C0u
+#define BVR_REG_PE_SUM          0x0C4u
+#define BVR_REG_PE_LOADC        0x0C8u
 
 /* -----------------------------------------------------------------------------
  * Rail registers at base plus rail times stride plus offset
@@ -272,6 +276,10 @@
 #define BVR_OPT_MAX_STEP_MASK         0xFF000000u
 #define BVR_OPT_SETTLE_SHIFT          0u
 #define BVR_OPT_SETTLE_MASK           0x0000FFFFu
+#define BVR_OPT_PAIRS_SHIFT           0u
+#define BVR_OPT_PAIRS_MASK            0x0000000Fu
+#define BVR_OPT_TRIM_MAX_STEP_SHIFT   8u
+#define BVR_OPT_TRIM_MAX_STEP_MASK    0x0000FF00u
 
 /* The window is 32 (WIN + 1) periods and K has 4 fractional bits */
 #define BVR_PE_WIN_SHIFT              0u
@@ -286,6 +294,10 @@
 #define BVR_PE_REJ_LIMIT_MASK         0x0000FFFFu
 #define BVR_PE_LOAD_DELTA_SHIFT       16u
 #define BVR_PE_LOAD_DELTA_MASK        0x03FF0000u
+
+/* Load-contrast limit in 0.1 mW of output power, B windows less A windows */
+#define BVR_PE_CONTRAST_LIMIT_SHIFT   0u
+#define BVR_PE_CONTRAST_LIMIT_MASK    0x0000FFFFu
 
 #define BVR_LEARN_SEL_PHASE_SHIFT     0u
 #define BVR_LEARN_SEL_PHASE_MASK      0x00000007u
@@ -307,7 +319,8 @@
 #define BVR_OPT_DECISIONS_SHIFT       0u
 #define BVR_OPT_DECISIONS_MASK        0x0000FFFFu
 
-/* PE_DP and PE_Z read as 24-bit values sign-extended to 32 bits */
+/* PE_DP and PE_Z read as 24-bit values and PE_SUM as a 29-bit value, all
+ * sign-extended to 32 bits */
 #define BVR_PE_VAR_HI_SHIFT           0u
 #define BVR_PE_VAR_HI_MASK            0x00003FFFu
 #define BVR_PE_VERDICT_SHIFT          0u
@@ -318,6 +331,13 @@
 #define BVR_PE_GROUP_FLAGGED          0x00000004u
 #define BVR_PE_BUSY                   0x00000008u
 #define BVR_PE_WINDOW_FLAGGED         0x00000010u
+#define BVR_PE_ORDER_BAAB             0x00000020u
+#define BVR_PE_LEAD_IN                0x00000040u
+#define BVR_PE_PAIR_DONE              0x00000080u
+#define BVR_PE_POOL_N_SHIFT           8u
+#define BVR_PE_POOL_N_MASK            0x00001F00u
+#define BVR_PE_GROUPS_SHIFT           16u
+#define BVR_PE_GROUPS_MASK            0x001F0000u
 
 #define BVR_PHASE_STATE_SHIFT(p)      (3u * (uint32_t)(p))
 #define BVR_PHASE_STATE_MASK(p)       (0x7u << BVR_PHASE_STATE_SHIFT(p))
@@ -370,5 +390,7 @@
 #define BVR_PE_VAR_INIT_RESET         0x01000000u
 #define BVR_PE_LIMITS_RESET           0x00140008u
 #define BVR_LEARN_SEL_RESET           0x00000000u
+#define BVR_OPT_POOL_RESET            0x00001002u
+#define BVR_PE_CONTRAST_RESET         0x000001F4u
 
 #endif /* BVR_REGS_H */

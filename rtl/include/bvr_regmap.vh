@@ -50,6 +50,10 @@ localparam [11:0] BVR_REG_PE_VAR_LO     = 12'h0AC;
 localparam [11:0] BVR_REG_PE_VAR_HI     = 12'h0B0;
 localparam [11:0] BVR_REG_PE_STATUS     = 12'h0B4;
 localparam [11:0] BVR_REG_PHASE_STATE   = 12'h0B8;
+localparam [11:0] BVR_REG_OPT_POOL      = 12'h0BC;
+localparam [11:0] BVR_REG_PE_CONTRAST   = 12'h0C0;
+localparam [11:0] BVR_REG_PE_SUM        = 12'h0C4;
+localparam [11:0] BVR_REG_PE_LOADC      = 12'h0C8;
 
 // -----------------------------------------------------------------------------
 // Per rail, base plus rail times stride
@@ -166,6 +170,9 @@ localparam [7:0]  BVR_RST_PE_K          = 8'h30;
 localparam [31:0] BVR_RST_PE_VAR_INIT   = 32'h0100_0000;
 localparam [15:0] BVR_RST_PE_REJ_LIMIT  = 16'd8;
 localparam [9:0]  BVR_RST_PE_LOAD_DELTA = 10'd20;
+localparam [3:0]  BVR_RST_OPT_PAIRS     = 4'd2;
+localparam [7:0]  BVR_RST_OPT_TRIM_MAX  = 8'd16;
+localparam [15:0] BVR_RST_PE_LOADC_LIM  = 16'd500;
 localparam [4:0]  BVR_RST_LEARN_SEL     = 5'd0;
 
 // -----------------------------------------------------------------------------
@@ -299,6 +306,9 @@ localparam integer BVR_PE_K_LSB              = 24;
 localparam integer BVR_PE_VAR_INIT_LSB       = 0;
 localparam integer BVR_PE_REJ_LIMIT_LSB      = 0;
 localparam integer BVR_PE_LOAD_DELTA_LSB     = 16;
+localparam integer BVR_OPT_PAIRS_LSB         = 0;
+localparam integer BVR_OPT_TRIM_MAX_LSB      = 8;
+localparam integer BVR_PE_LOADC_LIM_LSB      = 0;
 localparam integer BVR_LEARN_SEL_PHASE_LSB   = 0;
 localparam integer BVR_LEARN_SEL_BAND_LSB    = 3;
 
@@ -318,6 +328,11 @@ localparam integer BVR_PE_VERDICT_LSB        = 0;
 localparam integer BVR_PE_GROUP_FLAG         = 2;
 localparam integer BVR_PE_BUSY               = 3;
 localparam integer BVR_PE_WIN_FLAG           = 4;
+localparam integer BVR_PE_ORDER              = 5;
+localparam integer BVR_PE_LEAD               = 6;
+localparam integer BVR_PE_PAIR               = 7;
+localparam integer BVR_PE_POOL_N_LSB         = 8;
+localparam integer BVR_PE_GROUPS_LSB         = 16;
 localparam integer BVR_PHASE_STATE_LSB       = 0;
 
 // -----------------------------------------------------------------------------
@@ -354,6 +369,8 @@ localparam [31:0] BVR_MASK_PE_CFG       = 32'hFF0F_FF1F;
 localparam [31:0] BVR_MASK_PE_VAR_INIT  = 32'hFFFF_FFFF;
 localparam [31:0] BVR_MASK_PE_LIMITS    = 32'h03FF_FFFF;
 localparam [31:0] BVR_MASK_LEARN_SEL    = 32'h0000_001F;
+localparam [31:0] BVR_MASK_OPT_POOL     = 32'h0000_FF0F;
+localparam [31:0] BVR_MASK_PE_CONTRAST  = 32'h0000_FFFF;
 
 // -----------------------------------------------------------------------------
 // Register reset words
@@ -400,3 +417,6 @@ localparam [31:0] BVR_RESET_PE_VAR_INIT  = BVR_RST_PE_VAR_INIT;
 localparam [31:0] BVR_RESET_PE_LIMITS    = {6'd0, BVR_RST_PE_LOAD_DELTA,
                                             BVR_RST_PE_REJ_LIMIT};
 localparam [31:0] BVR_RESET_LEARN_SEL    = {27'd0, BVR_RST_LEARN_SEL};
+localparam [31:0] BVR_RESET_OPT_POOL     = {16'd0, BVR_RST_OPT_TRIM_MAX, 4'd0,
+                                            BVR_RST_OPT_PAIRS};
+localparam [31:0] BVR_RESET_PE_CONTRAST  = {16'd0, BVR_RST_PE_LOADC_LIM};
