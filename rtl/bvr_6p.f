@@ -16,6 +16,7 @@ rtl/bvr_dtopt_band.v
 rtl/bvr_dtopt_ctrl.v
 rtl/bvr_dtopt.v
 rtl/bvr_pwrest_mul.v
+rtl/bvr_pwrest_loadc.v
 rtl/bvr_pwrest_stat.v
 rtl/bvr_pwrest.v
 rtl/bvr_regs_rail.v

@@ -25,6 +25,7 @@ module bvr_pwrest #(
     input wire [   RAILS-1:0] bvr_fe_err_vld_i,
     input wire [ RAILS*8-1:0] bvr_fe_verr_i,
     input wire [ RAILS*2-1:0] bvr_seq_state_i,
+    input wire [RAILS*10-1:0] bvr_seq_vset_i,
     input wire [ RAILS*3-1:0] bvr_seq_nactive_i,
     input wire [ RAILS*2-1:0] bvr_opt_band_i,
     input wire [         5:0] bvr_prot_shoot_i,
@@ -35,6 +36,8 @@ module bvr_pwrest #(
     // Optimizer
     // -------------------------------------------------------------------------
     input wire bvr_opt_group_start_i,
+    input wire bvr_opt_group_order_i,
+    input wire bvr_opt_group_first_i,
     input wire bvr_opt_group_abort_i,
 
     // -------------------------------------------------------------------------
@@ -48,12 +51,16 @@ module bvr_pwrest #(
     input wire               bvr_regs_pe_var_load_i,
     input wire [       15:0] bvr_regs_pe_rej_limit_i,
     input wire [        9:0] bvr_regs_pe_load_delta_i,
+    input wire [       15:0] bvr_regs_pe_contrast_i,
     input wire [RAILS*8-1:0] bvr_regs_err_band_i,
 
     // -------------------------------------------------------------------------
     // Schedule, flags and results
     // -------------------------------------------------------------------------
     output wire        bvr_pe_win_start_o,
+    output wire        bvr_pe_lead_o,
+    output wire        bvr_pe_group_begin_o,
+    output wire        bvr_pe_order_o,
     output wire        bvr_pe_apply_b_o,
     output wire        bvr_pe_apply_a_o,
     output wire        bvr_pe_busy_o,
@@ -63,8 +70,13 @@ module bvr_pwrest #(
     output wire        bvr_pe_verdict_vld_o,
     output wire [ 1:0] bvr_pe_verdict_o,
     output wire        bvr_pe_group_flag_o,
+    output wire        bvr_pe_pair_done_o,
     output wire [23:0] bvr_pe_dp_o,
     output wire [23:0] bvr_pe_z_o,
+    output wire [28:0] bvr_pe_sum_o,
+    output wire [ 4:0] bvr_pe_pool_n_o,
+    output wire [ 4:0] bvr_pe_groups_o,
+    output wire [31:0] bvr_pe_contrast_o,
     output wire [45:0] bvr_pe_var_o
 );
 
@@ -87,31 +99,40 @@ module bvr_pwrest #(
   localparam [1:0] SEQ_SETTLE = 2'd2;
   localparam [1:0] SEQ_ACC = 2'd3;
 
-  localparam [1:0] WIN_A1 = 2'd0;
-  localparam [1:0] WIN_B1 = 2'd1;
-  localparam [1:0] WIN_B2 = 2'd2;
-  localparam [1:0] WIN_A2 = 2'd3;
+  localparam [1:0] WIN_1 = 2'd0;
+  localparam [1:0] WIN_2 = 2'd1;
+  localparam [1:0] WIN_3 = 2'd2;
+  localparam [1:0] WIN_4 = 2'd3;
+
+  localparam integer LEAD_W = 10;
+  localparam integer SPAN_W = 11;
+  localparam integer LFSR_W = BVR_PE_LFSR_W;
+  localparam integer POOL_W = BVR_PE_POOL_W;
 
   // ===========================================================================
   // Group control
   // ===========================================================================
-  reg  [      1:0] seq_q;
-  reg  [      1:0] win_q;
-  reg  [CNT_W-1:0] count_q;
-  reg              pend_q;
-  reg              busy_q;
-  wire             abort;
-  wire             accept;
-  wire             win_end;
-  wire             settle_end;
-  wire             settle_zero;
-  wire             verdict_vld;
+  reg  [       1:0] seq_q;
+  reg  [       1:0] win_q;
+  reg  [ CNT_W-1:0] count_q;
+  reg               pend_q;
+  reg               busy_q;
+  reg  [LEAD_W-1:0] lead_q;
+  reg               order_q;
+  wire              lead_done;
+  wire              abort;
+  wire              accept;
+  wire              win_end;
+  wire              settle_end;
+  wire              settle_zero;
+  wire              verdict_vld;
 
   assign abort       = bvr_opt_group_abort_i & busy_q;
   assign accept      = bvr_opt_group_start_i & ~busy_q;
   assign win_end     = count_q >= {bvr_regs_pe_win_i, {BLK_W{1'b1}}};
   assign settle_end  = {1'b0, count_q} + 1'b1 >= {3'b000, bvr_regs_pe_settle_i};
   assign settle_zero = (bvr_regs_pe_settle_i == 8'd0);
+  assign lead_done   = (lead_q == {LEAD_W{1'b0}});
 
   // ---------------------------------------------------------------------------
   // Segment decision at the period boundary
@@ -141,10 +162,11 @@ module bvr_pwrest #(
       count_d = {CNT_W{1'b0}};
     end else if (bvr_dpwm_period_i) begin
       count_d = count_q + 1'b1;
-      if (pend_q) begin
+      if (pend_q && lead_done) begin
         group_begin = 1'b1;
         open        = 1'b1;
-        win_d       = WIN_A1;
+        apply_b     = order_q;
+        win_d       = WIN_1;
         count_d     = {CNT_W{1'b0}};
         seq_d       = settle_zero ? SEQ_ACC : SEQ_SETTLE;
         start_acc   = settle_zero;
@@ -176,13 +198,13 @@ module bvr_pwrest #(
               close   = 1'b1;
               count_d = {CNT_W{1'b0}};
               open    = 1'b1;
-              if (win_q == WIN_A2) begin
+              apply_b = order_q ? (win_q == WIN_3) : (win_q == WIN_1);
+              apply_a = order_q ? (win_q == WIN_1 || win_q == WIN_4) : (win_q == WIN_3);
+              if (win_q == WIN_4) begin
                 seq_d     = SEQ_MON;
                 start_acc = 1'b1;
               end else begin
                 win_d     = win_q + 1'b1;
-                apply_b   = (win_q == WIN_A1);
-                apply_a   = (win_q == WIN_B2);
                 seq_d     = settle_zero ? SEQ_ACC : SEQ_SETTLE;
                 start_acc = settle_zero;
               end
@@ -196,7 +218,7 @@ module bvr_pwrest #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_q   <= SEQ_IDLE;
-      win_q   <= WIN_A1;
+      win_q   <= WIN_1;
       count_q <= {CNT_W{1'b0}};
     end else begin
       seq_q   <= seq_d;
@@ -206,20 +228,57 @@ module bvr_pwrest #(
   end
 
   // ---------------------------------------------------------------------------
-  // Start, pending and busy
+  // Start, lead-in, pending and busy
   // ---------------------------------------------------------------------------
+  // Sixteen LFSR steps per accepted start, so every lead-in is drawn from
+  // fresh sequence bits.
+  function [LFSR_W-1:0] lfsr_advance;
+    input [LFSR_W-1:0] state;
+    reg [LFSR_W-1:0] next;
+    integer step;
+    begin
+      next = state;
+      for (step = 0; step < LFSR_W; step = step + 1) begin
+        next = {next[0] ^ next[2] ^ next[3] ^ next[5], next[LFSR_W-1:1]};
+      end
+      lfsr_advance = next;
+    end
+  endfunction
+
+  reg [LFSR_W-1:0] lfsr_q;
+  reg [POOL_W-1:0] groups_q;
+  wire [LFSR_W-1:0] lfsr_next = lfsr_advance(lfsr_q);
+  wire [SPAN_W-1:0] span = {bvr_regs_pe_win_i + 6'd1, {BLK_W{1'b0}}} +
+      {3'b000, bvr_regs_pe_settle_i};
+  wire [SPAN_W-1:0] smear1 = span | {1'b0, span[SPAN_W-1:1]};
+  wire [SPAN_W-1:0] smear2 = smear1 | {2'b00, smear1[SPAN_W-1:2]};
+  wire [SPAN_W-1:0] smear4 = smear2 | {4'h0, smear2[SPAN_W-1:4]};
+  wire [SPAN_W-1:0] smear8 = smear4 | {8'h00, smear4[SPAN_W-1:8]};
+  wire [LEAD_W-1:0] lead_mask = smear8[SPAN_W-1:1];
+  wire unused_span = smear8[0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q <= 1'b0;
-      busy_q <= 1'b0;
+      pend_q   <= 1'b0;
+      busy_q   <= 1'b0;
+      lead_q   <= {LEAD_W{1'b0}};
+      order_q  <= 1'b0;
+      lfsr_q   <= BVR_PE_LFSR_SEED;
+      groups_q <= {POOL_W{1'b0}};
     end else if (abort) begin
       pend_q <= 1'b0;
       busy_q <= 1'b0;
     end else if (accept) begin
-      pend_q <= 1'b1;
-      busy_q <= 1'b1;
+      pend_q  <= 1'b1;
+      busy_q  <= 1'b1;
+      lead_q  <= lfsr_next[LEAD_W-1:0] & lead_mask;
+      order_q <= bvr_opt_group_order_i;
+      lfsr_q  <= lfsr_next;
+      if (bvr_opt_group_first_i) groups_q <= {{(POOL_W - 1) {1'b0}}, 1'b1};
+      else if (groups_q != {POOL_W{1'b1}}) groups_q <= groups_q + 1'b1;
     end else begin
       if (group_begin) pend_q <= 1'b0;
+      else if (pend_q && bvr_dpwm_period_i) lead_q <= lead_q - 1'b1;
       if (verdict_vld) busy_q <= 1'b0;
     end
   end
@@ -250,6 +309,7 @@ module bvr_pwrest #(
   // Rail events
   // ---------------------------------------------------------------------------
   wire [RAILS-1:0] rail_evt;
+  wire [RAILS-1:0] regulate;
 
   genvar r;
   generate
@@ -272,6 +332,7 @@ module bvr_pwrest #(
           (bvr_opt_band_i[2*r+:2] != band_q[2*r+:2]));
 
       assign rail_evt[r] = out_of_band | changed | (state == BVR_RAIL_SOFT_START);
+      assign regulate[r] = (state == BVR_RAIL_REGULATE);
     end
   endgenerate
 
@@ -357,14 +418,12 @@ module bvr_pwrest #(
   // ---------------------------------------------------------------------------
   reg                     c1_vld_q;
   reg                     c1_group_q;
-  reg                     c1_last_q;
   reg                     c1_flag_q;
   reg                     c1_cmp_q;
   reg  [RAILS*LOAD_W-1:0] c1_end_q;
   reg  [RAILS*LOAD_W-1:0] c1_prev_q;
   reg                     c2_vld_q;
   reg                     c2_group_q;
-  reg                     c2_last_q;
   reg                     c2_flag_q;
   reg                     c2_cmp_q;
   reg  [RAILS*LOAD_W-1:0] c2_diff_q;
@@ -373,6 +432,12 @@ module bvr_pwrest #(
   reg                     group_flag_q;
   reg                     stat_start_q;
   reg                     stat_flag_q;
+  reg  [       RAILS-1:0] reg_start_q;
+  reg                     reg_lost_q;
+  wire                    last_close;
+  wire                    loadc_vld;
+  wire                    loadc_flag;
+  wire [            31:0] loadc_value;
   reg  [       RAILS-1:0] over;
   wire [      LOAD_W-1:0] limit_pos;
   wire [      LOAD_W-1:0] limit_neg;
@@ -393,7 +458,6 @@ module bvr_pwrest #(
     // Stage 1: capture at the boundary
     if (close) begin
       c1_group_q <= (seq_q == SEQ_ACC);
-      c1_last_q  <= (seq_q == SEQ_ACC) && (win_q == WIN_A2);
       c1_flag_q  <= close_flag;
       c1_cmp_q   <= prev_ok_q;
       c1_end_q   <= load_acc_q;
@@ -403,7 +467,6 @@ module bvr_pwrest #(
     // Stage 2: load differences
     if (c1_vld_q) begin
       c2_group_q <= c1_group_q;
-      c2_last_q  <= c1_last_q;
       c2_flag_q  <= c1_flag_q;
       c2_cmp_q   <= c1_cmp_q;
       for (rail = 0; rail < RAILS; rail = rail + 1) begin
@@ -422,23 +485,56 @@ module bvr_pwrest #(
       group_flag_q <= 1'b0;
       stat_start_q <= 1'b0;
       stat_flag_q  <= 1'b0;
+      reg_start_q  <= {RAILS{1'b0}};
+      reg_lost_q   <= 1'b0;
     end else begin
       // Stage valids
       c1_vld_q <= close & ~abort;
       c2_vld_q <= c1_vld_q & ~abort;
 
-      // Stage 3: report the window, start the statistics after A2
-      done_q       <= c2_vld_q & ~abort;
-      stat_start_q <= c2_vld_q & c2_last_q & busy_q & ~abort;
-      if (c2_vld_q) begin
-        done_flag_q <= c2_flag_q | (c2_cmp_q & (|over));
-        stat_flag_q <= group_flag_q | c2_flag_q | (c2_cmp_q & (|over));
-      end
+      // Stage 3: report the window
+      done_q   <= c2_vld_q & ~abort;
+      if (c2_vld_q) done_flag_q <= c2_flag_q | (c2_cmp_q & (|over));
       if (group_begin) group_flag_q <= 1'b0;
       else if (c2_vld_q && c2_group_q)
         group_flag_q <= group_flag_q | c2_flag_q | (c2_cmp_q & (|over));
+
+      // Rails regulating at the group's start and its end
+      if (group_begin) reg_start_q <= regulate;
+      if (last_close) reg_lost_q <= |(reg_start_q & ~regulate);
+
+      // Start the statistics once the load contrast is known
+      stat_start_q <= loadc_vld & busy_q & ~abort;
+      if (loadc_vld) stat_flag_q <= group_flag_q | reg_lost_q | loadc_flag;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Load contrast of the group
+  // ---------------------------------------------------------------------------
+  wire b_window = order_q ? (win_d == WIN_1 || win_d == WIN_4) : (win_d == WIN_2 || win_d == WIN_3);
+
+  assign last_close = close && (seq_q == SEQ_ACC) && (win_q == WIN_4);
+
+  bvr_pwrest_loadc #(
+      .RAILS(RAILS)
+  ) u_loadc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear_i   (group_begin),
+      .add_i     (load_now && (seq_d == SEQ_ACC)),
+      .b_window_i(b_window),
+      .irail_i   (bvr_prot_irail_i),
+      .close_i   (last_close),
+      .cancel_i  (abort),
+      .vset_i    (bvr_seq_vset_i),
+      .regulate_i(regulate),
+      .limit_i   (bvr_regs_pe_contrast_i),
+      .win_i     (bvr_regs_pe_win_i),
+      .vld_o     (loadc_vld),
+      .flag_o    (loadc_flag),
+      .contrast_o(loadc_value)
+  );
 
   // ===========================================================================
   // Power accumulation
@@ -456,11 +552,11 @@ module bvr_pwrest #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vld_s1_q  <= 1'b0;
-      win_s1_q  <= WIN_A1;
+      win_s1_q  <= WIN_1;
       vin_s1_q  <= {BVR_VIN_W{1'b0}};
       iin_s1_q  <= {BVR_IIN_W{1'b0}};
       vld_s2_q  <= 1'b0;
-      win_s2_q  <= WIN_A1;
+      win_s2_q  <= WIN_1;
       prod_s2_q <= {PROD_W{1'b0}};
     end else begin
       vld_s1_q <= bvr_fe_vi_vld_i && (seq_d == SEQ_ACC);
@@ -497,11 +593,14 @@ module bvr_pwrest #(
       .rst_n        (rst_n),
       .start_i      (stat_start_q),
       .flagged_i    (stat_flag_q),
+      .order_i      (order_q),
       .cancel_i     (abort),
-      .sum_a1_i     (sum_q[WIN_A1*SUM_W+:SUM_W]),
-      .sum_b1_i     (sum_q[WIN_B1*SUM_W+:SUM_W]),
-      .sum_b2_i     (sum_q[WIN_B2*SUM_W+:SUM_W]),
-      .sum_a2_i     (sum_q[WIN_A2*SUM_W+:SUM_W]),
+      .clear_i      (accept & bvr_opt_group_first_i),
+      .sum_w1_i     (sum_q[WIN_1*SUM_W+:SUM_W]),
+      .sum_w2_i     (sum_q[WIN_2*SUM_W+:SUM_W]),
+      .sum_w3_i     (sum_q[WIN_3*SUM_W+:SUM_W]),
+      .sum_w4_i     (sum_q[WIN_4*SUM_W+:SUM_W]),
+      .contrast_i   (loadc_value),
       .k_i          (bvr_regs_pe_k_i),
       .var_shift_i  (bvr_regs_pe_var_shift_i),
       .var_init_i   (bvr_regs_pe_var_init_i),
@@ -509,8 +608,12 @@ module bvr_pwrest #(
       .verdict_vld_o(verdict_vld),
       .verdict_o    (bvr_pe_verdict_o),
       .flagged_o    (bvr_pe_group_flag_o),
+      .pair_o       (bvr_pe_pair_done_o),
       .dp_o         (bvr_pe_dp_o),
       .z_o          (bvr_pe_z_o),
+      .sum_o        (bvr_pe_sum_o),
+      .pool_n_o     (bvr_pe_pool_n_o),
+      .contrast_o   (bvr_pe_contrast_o),
       .var_o        (bvr_pe_var_o)
   );
 
@@ -520,6 +623,10 @@ module bvr_pwrest #(
   // The boundary pulses are decoded in the period-boundary cycle itself, so
   // the optimizer and the front end act on the same boundary.
   assign bvr_pe_win_start_o   = start_acc;
+  assign bvr_pe_lead_o        = pend_q;
+  assign bvr_pe_group_begin_o = group_begin;
+  assign bvr_pe_order_o       = order_q;
+  assign bvr_pe_groups_o      = groups_q;
   assign bvr_pe_apply_b_o     = apply_b;
   assign bvr_pe_apply_a_o     = apply_a;
   assign bvr_pe_busy_o        = busy_q;

@@ -51,6 +51,13 @@ module bvr_regs #(
     input wire             bvr_pe_group_flag_i,
     input wire             bvr_pe_busy_i,
     input wire             bvr_pe_flag_i,
+    input wire             bvr_pe_pair_done_i,
+    input wire             bvr_pe_order_i,
+    input wire             bvr_pe_lead_i,
+    input wire [      4:0] bvr_pe_pool_n_i,
+    input wire [      4:0] bvr_pe_groups_i,
+    input wire [     28:0] bvr_pe_sum_i,
+    input wire [     31:0] bvr_pe_contrast_i,
     input wire [RAILS-1:0] bvr_opt_converged_i,
     input wire [RAILS-1:0] bvr_opt_trim_settled_i,
     input wire [     15:0] bvr_opt_decisions_i,
@@ -119,7 +126,10 @@ module bvr_regs #(
     output wire [31:0] bvr_regs_pe_var_init_o,
     output wire        bvr_regs_pe_var_load_o,
     output wire [15:0] bvr_regs_pe_rej_limit_o,
-    output wire [ 9:0] bvr_regs_pe_load_delta_o
+    output wire [ 9:0] bvr_regs_pe_load_delta_o,
+    output wire [15:0] bvr_regs_pe_contrast_o,
+    output wire [ 3:0] bvr_regs_opt_pairs_o,
+    output wire [ 7:0] bvr_regs_opt_trim_step_max_o
 );
 
 
@@ -226,6 +236,8 @@ module bvr_regs #(
       .bvr_pe_dp_i           (bvr_pe_dp_i),
       .bvr_pe_z_i            (bvr_pe_z_i),
       .bvr_pe_var_i          (bvr_pe_var_i),
+      .bvr_pe_sum_i          (bvr_pe_sum_i),
+      .bvr_pe_contrast_i     (bvr_pe_contrast_i),
       .bvr_opt_converged_i   (bvr_opt_converged_i),
       .bvr_opt_trim_settled_i(bvr_opt_trim_settled_i),
       .bvr_opt_decisions_i   (bvr_opt_decisions_i),
@@ -307,6 +319,11 @@ module bvr_regs #(
       .bvr_pe_group_flag_i   (bvr_pe_group_flag_i),
       .bvr_pe_busy_i         (bvr_pe_busy_i),
       .bvr_pe_flag_i         (bvr_pe_flag_i),
+      .bvr_pe_pair_done_i    (bvr_pe_pair_done_i),
+      .bvr_pe_order_i        (bvr_pe_order_i),
+      .bvr_pe_lead_i         (bvr_pe_lead_i),
+      .bvr_pe_pool_n_i       (bvr_pe_pool_n_i),
+      .bvr_pe_groups_i       (bvr_pe_groups_i),
       .status_word_o         (status_word),
       .irq_status_o          (irq_status),
       .irq_enable_o          (irq_enable),
@@ -374,6 +391,12 @@ module bvr_regs #(
   assign bvr_regs_pe_rej_limit_o = global_live[BVR_GLOBAL_PE_LIMITS*32+BVR_PE_REJ_LIMIT_LSB+:BVR_PE_REJ_LIMIT_W];
   assign bvr_regs_pe_load_delta_o =
       global_live[BVR_GLOBAL_PE_LIMITS*32+BVR_PE_LOAD_DELTA_LSB+:BVR_PE_LOAD_DELTA_W];
+  assign bvr_regs_pe_contrast_o =
+      global_live[BVR_GLOBAL_PE_CONTRAST*32+BVR_PE_LOADC_LIM_LSB+:BVR_PE_LOADC_LIM_W];
+  assign bvr_regs_opt_pairs_o =
+      global_live[BVR_GLOBAL_OPT_POOL*32+BVR_OPT_PAIRS_LSB+:BVR_NIBBLE_FIELD_W];
+  assign bvr_regs_opt_trim_step_max_o =
+      global_live[BVR_GLOBAL_OPT_POOL*32+BVR_OPT_TRIM_MAX_LSB+:BVR_DT_W];
 
   // ===========================================================================
   // Rail banks

@@ -67,6 +67,8 @@ module bvr_regs_apb #(
     input wire [       23:0] bvr_pe_dp_i,
     input wire [       23:0] bvr_pe_z_i,
     input wire [       45:0] bvr_pe_var_i,
+    input wire [       28:0] bvr_pe_sum_i,
+    input wire [       31:0] bvr_pe_contrast_i,
     input wire [  RAILS-1:0] bvr_opt_converged_i,
     input wire [  RAILS-1:0] bvr_opt_trim_settled_i,
     input wire [       15:0] bvr_opt_decisions_i,
@@ -118,7 +120,9 @@ module bvr_regs_apb #(
         BVR_GLOBAL_OPT_SETTLE:  global_addr = BVR_REG_OPT_SETTLE;
         BVR_GLOBAL_PE_CFG:      global_addr = BVR_REG_PE_CFG;
         BVR_GLOBAL_PE_VAR_INIT: global_addr = BVR_REG_PE_VAR_INIT;
-        default:                global_addr = BVR_REG_PE_LIMITS;
+        BVR_GLOBAL_PE_LIMITS:   global_addr = BVR_REG_PE_LIMITS;
+        BVR_GLOBAL_OPT_POOL:    global_addr = BVR_REG_OPT_POOL;
+        default:                global_addr = BVR_REG_PE_CONTRAST;
       endcase
     end
   endfunction
@@ -284,6 +288,14 @@ module bvr_regs_apb #(
       BVR_REG_PHASE_STATE: begin
         hit_read_only = 1'b1;
         read_word     = {14'd0, bvr_dpwm_state_i} << BVR_PHASE_STATE_LSB;
+      end
+      BVR_REG_PE_SUM: begin
+        hit_read_only = 1'b1;
+        read_word = {{(BVR_WORD_W - BVR_PE_SUM_W) {bvr_pe_sum_i[BVR_PE_SUM_W-1]}}, bvr_pe_sum_i};
+      end
+      BVR_REG_PE_LOADC: begin
+        hit_read_only = 1'b1;
+        read_word     = bvr_pe_contrast_i;
       end
       default: ;
     endcase

@@ -70,7 +70,9 @@ module bvr_regs_cfg #(
         BVR_GLOBAL_OPT_SETTLE:  global_mask = BVR_MASK_OPT_SETTLE;
         BVR_GLOBAL_PE_CFG:      global_mask = BVR_MASK_PE_CFG;
         BVR_GLOBAL_PE_VAR_INIT: global_mask = BVR_MASK_PE_VAR_INIT;
-        default:                global_mask = BVR_MASK_PE_LIMITS;
+        BVR_GLOBAL_PE_LIMITS:   global_mask = BVR_MASK_PE_LIMITS;
+        BVR_GLOBAL_OPT_POOL:    global_mask = BVR_MASK_OPT_POOL;
+        default:                global_mask = BVR_MASK_PE_CONTRAST;
       endcase
     end
   endfunction
@@ -91,7 +93,9 @@ module bvr_regs_cfg #(
         BVR_GLOBAL_OPT_SETTLE:  global_reset = BVR_RESET_OPT_SETTLE;
         BVR_GLOBAL_PE_CFG:      global_reset = BVR_RESET_PE_CFG;
         BVR_GLOBAL_PE_VAR_INIT: global_reset = BVR_RESET_PE_VAR_INIT;
-        default:                global_reset = BVR_RESET_PE_LIMITS;
+        BVR_GLOBAL_PE_LIMITS:   global_reset = BVR_RESET_PE_LIMITS;
+        BVR_GLOBAL_OPT_POOL:    global_reset = BVR_RESET_OPT_POOL;
+        default:                global_reset = BVR_RESET_PE_CONTRAST;
       endcase
     end
   endfunction

@@ -33,6 +33,11 @@ module bvr_regs_status #(
     input wire               bvr_pe_group_flag_i,
     input wire               bvr_pe_busy_i,
     input wire               bvr_pe_flag_i,
+    input wire               bvr_pe_pair_done_i,
+    input wire               bvr_pe_order_i,
+    input wire               bvr_pe_lead_i,
+    input wire [        4:0] bvr_pe_pool_n_i,
+    input wire [        4:0] bvr_pe_groups_i,
 
     // Read words
     output wire [     31:0] status_word_o,
@@ -166,21 +171,29 @@ module bvr_regs_status #(
   // ===========================================================================
   reg [BVR_VERDICT_W-1:0] verdict_q;
   reg                     group_flag_q;
+  reg                     pair_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdict_q    <= {BVR_VERDICT_W{1'b0}};
       group_flag_q <= 1'b0;
+      pair_q       <= 1'b0;
     end else if (bvr_pe_verdict_vld_i) begin
       verdict_q    <= bvr_pe_verdict_i;
       group_flag_q <= bvr_pe_group_flag_i;
+      pair_q       <= bvr_pe_pair_done_i;
     end
   end
 
   assign pe_status_word_o = ({30'd0, verdict_q} << BVR_PE_VERDICT_LSB) |
                             ({31'd0, group_flag_q} << BVR_PE_GROUP_FLAG) |
                             ({31'd0, bvr_pe_busy_i} << BVR_PE_BUSY) |
-                            ({31'd0, bvr_pe_flag_i} << BVR_PE_WIN_FLAG);
+                            ({31'd0, bvr_pe_flag_i} << BVR_PE_WIN_FLAG) |
+                            ({31'd0, bvr_pe_order_i} << BVR_PE_ORDER) |
+                            ({31'd0, bvr_pe_lead_i} << BVR_PE_LEAD) |
+                            ({31'd0, pair_q} << BVR_PE_PAIR) |
+                            ({27'd0, bvr_pe_pool_n_i} << BVR_PE_POOL_N_LSB) |
+                            ({27'd0, bvr_pe_groups_i} << BVR_PE_GROUPS_LSB);
 
   // Only the low byte and the interrupt bits of the write data are read here
   wire unused_data = ^{pwdata_i[31:8], strobe_mask_i[31:8]};

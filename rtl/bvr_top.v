@@ -214,9 +214,19 @@ module bvr_top #(
   wire [23:0]                  bvr_pe_dp;
   wire [23:0]                  bvr_pe_z;
   wire [45:0]                  bvr_pe_var;
+  wire                         bvr_pe_lead;
+  wire                         bvr_pe_group_begin;
+  wire                         bvr_pe_order;
+  wire                         bvr_pe_pair_done;
+  wire [28:0]                  bvr_pe_sum;
+  wire [4:0]                   bvr_pe_pool_n;
+  wire [4:0]                   bvr_pe_groups;
+  wire [31:0]                  bvr_pe_contrast;
 
   // Optimizer
   wire                         bvr_opt_group_start;
+  wire                         bvr_opt_group_order;
+  wire                         bvr_opt_group_first;
   wire                         bvr_opt_group_abort;
   wire [RAILS-1:0]             bvr_opt_converged;
   wire [RAILS-1:0]             bvr_opt_trim_settled;
@@ -240,6 +250,9 @@ module bvr_top #(
   wire                         bvr_regs_pe_var_load;
   wire [15:0]                  bvr_regs_pe_rej_limit;
   wire [9:0]                   bvr_regs_pe_load_delta;
+  wire [15:0]                  bvr_regs_pe_contrast;
+  wire [3:0]                   bvr_regs_opt_pairs;
+  wire [7:0]                   bvr_regs_opt_trim_step_max;
 
   // ---------------------------------------------------------------------------
   // Port outputs
@@ -502,6 +515,14 @@ module bvr_top #(
       .bvr_opt_step_o        (bvr_opt_step)
   );
 
+  // Every group is started as a whole decision of one B-A-A-B group until the
+  // optimizer drives the order and the first mark itself.
+  assign bvr_opt_group_order = 1'b1;
+  assign bvr_opt_group_first = 1'b1;
+
+  wire unused_pool = ^{bvr_regs_opt_pairs, bvr_regs_opt_trim_step_max, bvr_pe_pair_done,
+                       bvr_pe_group_begin};
+
   // ---------------------------------------------------------------------------
   // Input power estimator
   // ---------------------------------------------------------------------------
@@ -520,12 +541,15 @@ module bvr_top #(
       .bvr_fe_err_vld_i         (bvr_fe_err_vld),
       .bvr_fe_verr_i            (bvr_fe_verr),
       .bvr_seq_state_i          (bvr_seq_state),
+      .bvr_seq_vset_i           (bvr_seq_vset),
       .bvr_seq_nactive_i        (bvr_seq_nactive),
       .bvr_opt_band_i           (bvr_opt_band),
       .bvr_prot_shoot_i         (bvr_prot_shoot),
       .bvr_regs_dt_wr_i         (bvr_regs_dt_wr),
       .bvr_regs_floor_wr_i      (bvr_regs_floor_wr),
       .bvr_opt_group_start_i    (bvr_opt_group_start),
+      .bvr_opt_group_order_i    (bvr_opt_group_order),
+      .bvr_opt_group_first_i    (bvr_opt_group_first),
       .bvr_opt_group_abort_i    (bvr_opt_group_abort),
       .bvr_regs_pe_win_i        (bvr_regs_pe_win),
       .bvr_regs_pe_settle_i     (bvr_regs_pe_settle),
@@ -535,8 +559,12 @@ module bvr_top #(
       .bvr_regs_pe_var_load_i   (bvr_regs_pe_var_load),
       .bvr_regs_pe_rej_limit_i  (bvr_regs_pe_rej_limit),
       .bvr_regs_pe_load_delta_i (bvr_regs_pe_load_delta),
+      .bvr_regs_pe_contrast_i   (bvr_regs_pe_contrast),
       .bvr_regs_err_band_i      (bvr_regs_err_band),
       .bvr_pe_win_start_o       (bvr_pe_win_start),
+      .bvr_pe_lead_o            (bvr_pe_lead),
+      .bvr_pe_group_begin_o     (bvr_pe_group_begin),
+      .bvr_pe_order_o           (bvr_pe_order),
       .bvr_pe_apply_b_o         (bvr_pe_apply_b),
       .bvr_pe_apply_a_o         (bvr_pe_apply_a),
       .bvr_pe_busy_o            (bvr_pe_busy),
@@ -546,8 +574,13 @@ module bvr_top #(
       .bvr_pe_verdict_vld_o     (bvr_pe_verdict_vld),
       .bvr_pe_verdict_o         (bvr_pe_verdict),
       .bvr_pe_group_flag_o      (bvr_pe_group_flag),
+      .bvr_pe_pair_done_o       (bvr_pe_pair_done),
       .bvr_pe_dp_o              (bvr_pe_dp),
       .bvr_pe_z_o               (bvr_pe_z),
+      .bvr_pe_sum_o             (bvr_pe_sum),
+      .bvr_pe_pool_n_o          (bvr_pe_pool_n),
+      .bvr_pe_groups_o          (bvr_pe_groups),
+      .bvr_pe_contrast_o        (bvr_pe_contrast),
       .bvr_pe_var_o             (bvr_pe_var)
   );
 
@@ -597,6 +630,13 @@ module bvr_top #(
       .bvr_pe_group_flag_i    (bvr_pe_group_flag),
       .bvr_pe_busy_i          (bvr_pe_busy),
       .bvr_pe_flag_i          (bvr_pe_flag),
+      .bvr_pe_pair_done_i     (bvr_pe_pair_done),
+      .bvr_pe_order_i         (bvr_pe_order),
+      .bvr_pe_lead_i          (bvr_pe_lead),
+      .bvr_pe_pool_n_i        (bvr_pe_pool_n),
+      .bvr_pe_groups_i        (bvr_pe_groups),
+      .bvr_pe_sum_i           (bvr_pe_sum),
+      .bvr_pe_contrast_i      (bvr_pe_contrast),
       .bvr_opt_converged_i    (bvr_opt_converged),
       .bvr_opt_trim_settled_i (bvr_opt_trim_settled),
       .bvr_opt_decisions_i    (bvr_opt_decisions),
@@ -661,7 +701,10 @@ module bvr_top #(
       .bvr_regs_pe_var_init_o (bvr_regs_pe_var_init),
       .bvr_regs_pe_var_load_o (bvr_regs_pe_var_load),
       .bvr_regs_pe_rej_limit_o(bvr_regs_pe_rej_limit),
-      .bvr_regs_pe_load_delta_o(bvr_regs_pe_load_delta)
+      .bvr_regs_pe_load_delta_o(bvr_regs_pe_load_delta),
+      .bvr_regs_pe_contrast_o (bvr_regs_pe_contrast),
+      .bvr_regs_opt_pairs_o   (bvr_regs_opt_pairs),
+      .bvr_regs_opt_trim_step_max_o(bvr_regs_opt_trim_step_max)
   );
 
 endmodule

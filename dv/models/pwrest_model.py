@@ -17,6 +17,10 @@ CASE_DIR = os.path.join(ROOT, "dv", "tests", "cases")
 TRUNC_SHIFT = 8
 TRUNC_MAX = (1 << 23) - 1
 K_FRAC = 4
+POOL_MAX = 31
+SUM_BITS = 29
+CONTRAST_BITS = 32
+LFSR_SEED = 0xACE1
 PERIOD_CYCLES = 320
 SAMPLE_SPACING = 160
 EVENT_CYCLE = 100
@@ -37,10 +41,13 @@ EV_DT_WR = 6
 EV_FLOOR_WR = 7
 EV_STATE = 8
 
+# Command field: low two bits the command, bit 2 the order, bit 3 the first mark
 CMD_NONE = 0
 CMD_START = 1
 CMD_ABORT = 2
 CMD_VAR_LOAD = 3
+CMD_ORDER = 4
+CMD_FIRST = 8
 
 VERDICT_NONE = 0
 VERDICT_B = 1
@@ -51,9 +58,35 @@ def truncate(value):
     return max(-TRUNC_MAX, min(TRUNC_MAX, value >> TRUNC_SHIFT))
 
 
+def saturate(value, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top - 1, min(top, value))
+
+
 def to_signed8(value):
     value &= 0xFF
     return value - 256 if value & 0x80 else value
+
+
+def start_cmd(order=0, first=True):
+    return CMD_START | (CMD_ORDER if order else 0) | (CMD_FIRST if first else 0)
+
+
+# -----------------------------------------------------------------------------
+# Lead-in generator, a 16-bit Fibonacci LFSR stepped 16 times per start
+# -----------------------------------------------------------------------------
+class Lfsr:
+    def __init__(self):
+        self.state = LFSR_SEED
+
+    def draw(self, span):
+        state = self.state
+        for _ in range(16):
+            bit = (state ^ (state >> 2) ^ (state >> 3) ^ (state >> 5)) & 1
+            state = (state >> 1) | (bit << 15)
+        self.state = state
+        mask = (1 << (span.bit_length() - 1)) - 1
+        return state & mask
 
 
 # -----------------------------------------------------------------------------
@@ -62,7 +95,8 @@ def to_signed8(value):
 class Case:
     def __init__(self, name, rails=1, win_blk=0, settle=2, var_shift=2, k=0x30,
                  var_init=1 << 20, rej_limit=4, load_delta=5, bands=(10, 10),
-                 states=(RAIL_REGULATE, RAIL_REGULATE), nactive=(6, 2), load_band=(1, 1)):
+                 states=(RAIL_REGULATE, RAIL_REGULATE), nactive=(6, 2), load_band=(1, 1),
+                 vset=(800, 1000), contrast=0xFFFF):
         self.name = name
         self.rails = rails
         self.win_blk = win_blk
@@ -76,24 +110,23 @@ class Case:
         self.states = list(states)
         self.nactive = list(nactive)
         self.load_band = list(load_band)
+        self.vset = list(vset)
+        self.contrast = contrast
         self.periods = []
+        self.lfsr = Lfsr()
 
     @property
     def win(self):
         return 32 * (self.win_blk + 1)
 
     @property
-    def group_periods(self):
-        return 4 * (self.win + self.settle) + 1
+    def body_periods(self):
+        return 4 * (self.win + self.settle)
 
     def period(self, vin=(2000, 2000), iin=(1000, 1000), irail=(300, 100), vcyc=40,
                ev=EV_NONE, arg=0, cmd=CMD_NONE, count=1):
         self.periods.append(dict(count=count, vcyc=vcyc, vin=tuple(vin), iin=tuple(iin),
                                  irail=tuple(irail), ev=ev, arg=arg, cmd=cmd))
-
-    def window_start(self, start_period, window):
-        """First accumulated period of a window of the group started in start_period."""
-        return start_period + 1 + window * (self.win + self.settle) + self.settle
 
     def expand(self):
         for record in self.periods:
@@ -107,18 +140,29 @@ class Case:
 IDLE, MON, SETTLE, ACC = range(4)
 
 
+def b_window(order, window):
+    return window in ((0, 3) if order else (1, 2))
+
+
 def simulate(case):
     out = []
     seq, win, count = IDLE, 0, 0
     pend = busy = False
+    lead = 0
+    order = 0
     flag = False
     rej = 0
     load = [0, 0]
     load_prev = [0, 0]
+    contrast = [0, 0]
     prev_ok = False
     sums = [0, 0, 0, 0]
     window_flags = [False] * 4
     var = None
+    pool_sum = pool_n = 0
+    groups = 0
+    reg_start = [False, False]
+    lfsr = Lfsr()
     states = case.states[:]
     nactive = case.nactive[:]
     band = case.load_band[:]
@@ -129,59 +173,85 @@ def simulate(case):
         over = any(abs(load[r] - load_prev[r]) > limit for r in range(rails))
         return flag or rej > case.rej_limit or (prev_ok and over)
 
-    def verdict(p):
-        nonlocal var
-        a1, b1, b2, a2 = sums
-        dp = b1 + b2 - a1 - a2
-        z = a1 - 3 * b1 + 3 * b2 - a2
+    def regulating():
+        return [states[r] == RAIL_REGULATE for r in range(rails)]
+
+    def result(p):
+        nonlocal var, pool_sum, pool_n
+        w1, w2, w3, w4 = sums
+        dp = (w1 + w4 - w2 - w3) if order else (w2 + w3 - w1 - w4)
+        z = w1 - 3 * w2 + 3 * w3 - w4
         dp_t, z_t = truncate(dp), truncate(z)
-        flagged = any(window_flags)
+        now = regulating()
+        lost = any(reg_start[r] and not now[r] for r in range(rails))
+        total = sum(contrast[r] * case.vset[r] for r in range(rails) if now[r])
+        over = abs(total) > 2 * case.win * case.contrast
+        flagged = any(window_flags) or lost or over
         v_now = case.var_init if var is None else var
-        beats = 5 * dp_t * dp_t * (1 << (2 * K_FRAC)) > case.k * case.k * v_now
         code = VERDICT_NONE
-        if not flagged and beats and dp_t < 0:
-            code = VERDICT_B
-        elif not flagged and beats and dp_t > 0:
-            code = VERDICT_A
+        pair = False
         if not flagged:
+            if pool_n < POOL_MAX:
+                pool_sum += dp_t
+                pool_n += 1
+            pair = order == 1
+            if pair:
+                beats = 5 * pool_sum * pool_sum * (1 << (2 * K_FRAC)) > \
+                    pool_n * case.k * case.k * v_now
+                if beats and pool_sum < 0:
+                    code = VERDICT_B
+                elif beats and pool_sum > 0:
+                    code = VERDICT_A
             var = v_now + ((z_t * z_t - v_now) >> case.var_shift)
             assert 0 <= var < (1 << 46)
+        assert -(1 << (SUM_BITS - 1)) <= pool_sum < (1 << (SUM_BITS - 1))
         v_out = case.var_init if var is None else var
-        out.append(f"G {a1} {b1} {b2} {a2} {dp} {z}")
-        out.append(f"V {p} {code} {int(flagged)} {dp_t} {z_t} {v_out}")
-        return dp, z
+        out.append(f"G {w1} {w2} {w3} {w4} {dp} {z}")
+        out.append(f"V {p} {code} {int(flagged)} {int(pair)} {dp_t} {z_t} {v_out} "
+                   f"{pool_sum} {pool_n} {groups} {saturate(total, CONTRAST_BITS)}")
+        return dp, z, code
+
+    def window_start():
+        nonlocal rej, load
+        out.append(f"S {p}")
+        rej, load = 0, [0, 0]
 
     results = []
     for p, record in enumerate(case.expand()):
         # Period boundary
-        if pend:
+        begin = pend and lead == 0
+        if pend and not begin:
+            lead -= 1
+        if begin:
             pend = False
+            out.append(f"N {p} {order}")
+            if order:
+                out.append(f"B {p}")
             seq, win, count = (ACC if case.settle == 0 else SETTLE), 0, 0
             prev_ok = False
             window_flags = [False] * 4
             sums = [0, 0, 0, 0]
+            contrast = [0, 0]
+            reg_start = regulating()
             flag = False
             if seq == ACC:
-                out.append(f"S {p}")
-                rej, load = 0, [0, 0]
+                window_start()
         elif seq == IDLE:
             seq, count, flag = MON, 0, False
-            out.append(f"S {p}")
-            rej, load = 0, [0, 0]
+            window_start()
         elif seq == MON:
             if count >= case.win - 1:
                 closed = close_window()
-                out.append(f"S {p}")
-                out.append(f"W {p} {int(closed)}")
                 load_prev, prev_ok = load[:], True
-                count, flag, rej, load = 0, False, 0, [0, 0]
+                window_start()
+                out.append(f"W {p} {int(closed)}")
+                count, flag = 0, False
             else:
                 count += 1
         elif seq == SETTLE:
             if count + 1 >= case.settle:
                 seq, count = ACC, 0
-                out.append(f"S {p}")
-                rej, load = 0, [0, 0]
+                window_start()
             else:
                 count += 1
         else:
@@ -190,23 +260,21 @@ def simulate(case):
                 window_flags[win] = closed
                 load_prev, prev_ok = load[:], True
                 count, flag = 0, False
+                if order and win == 2 or not order and win == 0:
+                    out.append(f"B {p}")
+                if order and win in (0, 3) or not order and win == 2:
+                    out.append(f"A {p}")
                 if win == 3:
                     seq = MON
-                    out.append(f"S {p}")
+                    window_start()
                     out.append(f"W {p} {int(closed)}")
-                    results.append(verdict(p))
+                    results.append(result(p))
                     busy = False
-                    rej, load = 0, [0, 0]
                 else:
-                    if win == 0:
-                        out.append(f"B {p}")
-                    if win == 2:
-                        out.append(f"A {p}")
                     win += 1
                     seq = ACC if case.settle == 0 else SETTLE
                     if seq == ACC:
-                        out.append(f"S {p}")
-                        rej, load = 0, [0, 0]
+                        window_start()
                     out.append(f"W {p} {int(closed)}")
             else:
                 count += 1
@@ -216,6 +284,9 @@ def simulate(case):
         if seq == ACC:
             for n in range(2):
                 sums[win] += record["vin"][n] * record["iin"][n]
+            sign = 1 if b_window(order, win) else -1
+            for r in range(rails):
+                contrast[r] += sign * record["irail"][r]
         if in_window:
             for r in range(rails):
                 load[r] += record["irail"][r]
@@ -248,9 +319,16 @@ def simulate(case):
             flag = True
 
         # Commands
-        cmd = record["cmd"]
+        cmd = record["cmd"] & 3
         if cmd == CMD_START and not busy:
             pend = busy = True
+            order = 1 if record["cmd"] & CMD_ORDER else 0
+            lead = lfsr.draw(case.win + case.settle)
+            if record["cmd"] & CMD_FIRST:
+                groups = 1
+                pool_sum = pool_n = 0
+            else:
+                groups = min(groups + 1, POOL_MAX)
         elif cmd == CMD_ABORT and busy:
             pend = busy = False
             seq, count, flag, prev_ok = IDLE, 0, False, False
@@ -267,7 +345,8 @@ def write_case(case, expected):
     with open(path, "w") as handle:
         handle.write(f"cfg {case.rails} {case.win_blk} {case.settle} {case.var_shift} "
                      f"{case.k} {case.var_init} {case.rej_limit} {case.load_delta} "
-                     f"{case.bands[0]} {case.bands[1]}\n")
+                     f"{case.bands[0]} {case.bands[1]} {case.vset[0]} {case.vset[1]} "
+                     f"{case.contrast}\n")
         handle.write(f"init {case.states[0]} {case.states[1]} {case.nactive[0]} "
                      f"{case.nactive[1]} {case.load_band[0]} {case.load_band[1]}\n")
         for rec in case.periods:
@@ -282,31 +361,48 @@ def write_case(case, expected):
 # -----------------------------------------------------------------------------
 # Stimulus helpers
 # -----------------------------------------------------------------------------
-def run_groups(case, groups, sample, events=None, lead=40, tail=40, vcyc=None):
-    """Issue back-to-back groups. sample(g, q, n) gives (vin, iin) for sample n of
-    period q counted from the group's first period. events maps (g, q) to
-    (ev, arg, cmd)."""
+def run_groups(case, groups, sample, events=None, lead=40, tail=40, vcyc=None,
+               orders=None, firsts=None, irail=None):
+    """Issue back-to-back groups. Each group's start goes out in one period and
+    the group begins after its lead-in, which the stimulus draws from its own
+    copy of the LFSR. sample(g, t, n) gives (vin, iin) for sample n of period t
+    counted from the group's first settle period (negative in the lead-in).
+    events maps (g, window, offset) to (ev, arg), with window -1 giving an
+    offset from the start period. irail(g, t) gives the rail currents."""
     events = events or {}
     rng = random.Random(len(case.name))
     case.period(count=lead)
     for g in range(groups):
-        span = case.group_periods
+        order = orders[g] if orders else 0
+        first = firsts[g] if firsts else True
+        lead_in = case.lfsr.draw(case.win + case.settle)
+        span = 1 + lead_in + case.body_periods
+        marks = {}
+        for (group, window, offset), value in events.items():
+            if group == g:
+                q = offset if window < 0 else window_period(case, window, offset) + lead_in
+                marks[q] = value
         for q in range(span):
-            if q == 0:
-                ev, arg, cmd = events.get((g, q), (EV_NONE, 0, CMD_START))
-            else:
-                ev, arg, cmd = events.get((g, q), (EV_NONE, 0, CMD_NONE))
-            pairs = [sample(g, q - 1, n) for n in range(2)]
-            cycle = vcyc(g, q) if vcyc else rng.randrange(0, SAMPLE_SPACING)
+            t = q - 1 - lead_in
+            ev, arg = marks.get(q, (EV_NONE, 0))
+            cmd = start_cmd(order, first) if q == 0 else CMD_NONE
+            pairs = [sample(g, t, n) for n in range(2)]
+            cycle = vcyc(g, t) if vcyc else rng.randrange(0, SAMPLE_SPACING)
+            rails = irail(g, t) if irail else (300, 100)
             case.period(vin=(pairs[0][0], pairs[1][0]), iin=(pairs[0][1], pairs[1][1]),
-                        vcyc=cycle, ev=ev, arg=arg, cmd=cmd)
+                        irail=rails, vcyc=cycle, ev=ev, arg=arg, cmd=cmd)
     case.period(count=tail)
 
 
 def window_period(case, window, offset):
-    """Period index within a group (counted from its start period) of the
-    given accumulated period of a window; negative offsets reach its settle."""
+    """Period index within a group, counted from its start period with no
+    lead-in, of the given accumulated period of a window. Negative offsets
+    reach its settle."""
     return 1 + window * (case.win + case.settle) + case.settle + offset
+
+
+def window_of(case, t):
+    return min(max(t, 0) // (case.win + case.settle), 3)
 
 
 # -----------------------------------------------------------------------------
@@ -315,20 +411,23 @@ def window_period(case, window, offset):
 def case_const():
     case = Case("pwrest_const", win_blk=0, settle=2, var_shift=2)
     edges = {0: 0, 1: SAMPLE_SPACING - 1}
-    run_groups(case, 4, lambda g, q, n: (2500 + g, 1800 + 3 * g),
-               vcyc=lambda g, q: edges.get(q % 3, 77))
+    run_groups(case, 4, lambda g, t, n: (2500 + g, 1800 + 3 * g),
+               vcyc=lambda g, t: edges.get(t % 3, 77))
     return case
 
 
 def case_ramp():
     case = Case("pwrest_ramp", win_blk=1, settle=3, var_shift=1, var_init=12345)
-    run_groups(case, 3, lambda g, q, n: (2400, 400 + 11 * max(q, 0) + 5 * n + g))
+    run_groups(case, 4, lambda g, t, n: (2400, 400 + 11 * max(t + 1, 0) + 5 * n + g),
+               orders=[0, 1, 0, 1], firsts=[True, False, True, False])
     return case
 
 
 def case_quad():
     case = Case("pwrest_quad", win_blk=0, settle=0, var_shift=3, var_init=500000)
-    run_groups(case, 3, lambda g, q, n: (1500 + 4 * max(q, 0), 1000 + 10 * max(q, 0) + g))
+    run_groups(case, 4,
+               lambda g, t, n: (1500 + 4 * max(t + 1, 0), 1000 + 10 * max(t + 1, 0) + g),
+               orders=[0, 1, 1, 0])
     return case
 
 
@@ -336,19 +435,19 @@ def case_noise():
     case = Case("pwrest_noise", win_blk=0, settle=2, var_shift=2, k=0x28, var_init=1 << 21)
     rng = random.Random(7)
     steps = [-3, -3, 2, 0, -3, 3, -1, 4, -3, 0]
+    orders = [g % 2 for g in range(len(steps))]
     cache = {}
 
-    def sample(g, q, n):
-        if (g, q, n) not in cache:
-            window = max(q, 0) // (case.win + case.settle)
-            b_side = window in (1, 2)
-            level = 2100 + (steps[g] if b_side else 0)
-            drift = (q * 7) // 64
-            cache[(g, q, n)] = (2500 + rng.randint(-1, 1),
+    def sample(g, t, n):
+        if (g, t, n) not in cache:
+            level = 2100 + (steps[g] if b_window(orders[g], window_of(case, t)) else 0)
+            drift = (t * 7) // 64
+            cache[(g, t, n)] = (2500 + rng.randint(-1, 1),
                                 level + drift + round(rng.gauss(0.0, 3.0)))
-        return cache[(g, q, n)]
+        return cache[(g, t, n)]
 
-    run_groups(case, len(steps), sample)
+    run_groups(case, len(steps), sample, orders=orders,
+               firsts=[g % 2 == 0 for g in range(len(steps))])
     return case
 
 
@@ -358,11 +457,76 @@ def case_step():
               (0, 4095, 4095, 0), (0, 0, 4095, 0), (4095, 4095, 0, 4095),
               (1000, 1000, 1000, 1000), (1200, 1100, 1100, 1200)]
 
-    def sample(g, q, n):
-        window = min(max(q, 0) // (case.win + case.settle), 3)
-        return (4095, levels[g][window])
+    def sample(g, t, n):
+        return (4095, levels[g][window_of(case, t)])
 
-    run_groups(case, len(levels), sample)
+    run_groups(case, len(levels), sample, orders=[g % 2 for g in range(len(levels))])
+    return case
+
+
+def case_mirror():
+    """B-A-A-B order alone: B applied at the group start and again at W4, dP of
+    the B windows W1 and W4, and a second pair after a flagged group."""
+    case = Case("pwrest_mirror", win_blk=0, settle=3, var_shift=2, k=0x20, var_init=1 << 12)
+
+    def sample(g, t, n):
+        window = window_of(case, t)
+        return (2000, 1500 - (6 if b_window(1, window) else 0) + window)
+
+    events = {(2, 1, 4): (EV_SHOOT, 2)}
+    run_groups(case, 4, sample, events=events, orders=[1, 1, 1, 1],
+               firsts=[True, False, False, False])
+    return case
+
+
+def case_pool():
+    """A shallow loss that one pair of groups misses and two pairs find, then
+    a new decision that starts its pool again."""
+    # Noise of 4.5 codes gives dP a sigma of 576 against a loss of 1024, so
+    # every group alone misses and so does the first pair. V starts at 5 sigma^2.
+    case = Case("pwrest_pool", win_blk=0, settle=2, var_shift=4, k=0x30, var_init=1658880)
+    rng = random.Random(30)
+    orders = [0, 1, 0, 1, 0, 1]
+    firsts = [True, False, False, False, True, False]
+    cache = {}
+
+    def sample(g, t, n):
+        if (g, t, n) not in cache:
+            step = -1 if b_window(orders[g], window_of(case, t)) else 0
+            cache[(g, t, n)] = (2048, 1400 + step + round(rng.gauss(0.0, 4.5)))
+        return cache[(g, t, n)]
+
+    run_groups(case, len(orders), sample, orders=orders, firsts=firsts)
+    return case
+
+
+def case_lock():
+    """A bias locked to the window positions (a quadratic ramp and a level that
+    follows the window index) biases each group of a pair the opposite way and
+    cancels in the pooled sum."""
+    case = Case("pwrest_lock", win_blk=0, settle=0, var_shift=2, k=0x30, var_init=1 << 10)
+    orders = [0, 1, 0, 1]
+    firsts = [True, False, True, False]
+
+    def sample(g, t, n):
+        u = max(t + 1, 0)
+        return (2048, 1000 + (u * u) // 64)
+
+    run_groups(case, len(orders), sample, orders=orders, firsts=firsts)
+    return case
+
+
+def case_lead():
+    """Lead-in lengths drawn from the LFSR with a 6-bit mask, and an abort in
+    the lead-in. The other cases draw with 5-, 6- and 10-bit masks."""
+    case = Case("pwrest_lead", win_blk=0, settle=40, var_shift=1, var_init=4096)
+    run_groups(case, 6, lambda g, t, n: (2000, 1000 + g), orders=[g % 2 for g in range(6)])
+    # Abort while the lead-in runs, then one more group
+    case.period(cmd=start_cmd(0, True))
+    case.lfsr.draw(case.win + case.settle)
+    case.period(cmd=CMD_ABORT)
+    case.period(count=3)
+    run_groups(case, 1, lambda g, t, n: (2000, 1100), lead=2)
     return case
 
 
@@ -381,6 +545,15 @@ def case_flags():
         (EV_DT_WR, 1, 3, 0),
         (EV_FLOOR_WR, 4, 0, 20),
         (EV_STATE, RAIL_FAULT, 0, -1),
+        (EV_NACT, 5, 0, -2),
+        (EV_NACT, 5, 1, -1),
+        (EV_NACT, 5, 2, -2),
+        (EV_NACT, 5, 3, -1),
+        (EV_DT_WR, 2, 0, -1),
+        (EV_DT_WR, 3, 1, -2),
+        (EV_DT_WR, 4, 2, -1),
+        (EV_DT_WR, 5, 3, -2),
+        (EV_ERR, 12, 3, -1),
     ]
     quiet = [
         (EV_ERR, 10, 0, 3),
@@ -390,44 +563,68 @@ def case_flags():
         (EV_REJ, 9, 1, -1),
     ]
     events = {}
+    restore = {}
     g = 0
     for ev, arg, window, offset in sources + quiet:
-        events[(g, window_period(case, window, offset))] = (ev, arg, CMD_NONE)
+        events[(g, window, offset)] = (ev, arg)
+        if ev == EV_NACT and arg != 6:
+            restore[g] = (EV_NACT, 6)
+        if ev == EV_BAND:
+            restore[g] = (EV_BAND, 1)
+        if ev == EV_STATE:
+            restore[g] = (EV_STATE, RAIL_REGULATE)
         g += 1
-    # Restore the phase count, band and state changed above once the group is over
-    restore = {3: (EV_NACT, 6), 4: (EV_BAND, 1), 8: (EV_STATE, RAIL_REGULATE)}
-    for group, ev in restore.items():
-        events[(group, case.group_periods - 1)] = (ev[0], ev[1], CMD_NONE)
+    # Put back what the group changed in the start period of the next group
+    for group, value in restore.items():
+        events[(group + 1, -1, 0)] = value
 
     # Rail held in soft start through one group, then regulating again
-    soft = g
-    events[(soft, 0)] = (EV_STATE, RAIL_SOFT_START, CMD_START)
-    events[(soft, case.group_periods - 1)] = (EV_STATE, RAIL_REGULATE, CMD_NONE)
+    events[(g, 0, -2)] = (EV_STATE, RAIL_SOFT_START)
+    events[(g + 1, -1, 0)] = (EV_STATE, RAIL_REGULATE)
     g += 1
 
-    # Load step between B1 and B2, exactly the limit and just above it
+    # Load step between W2 and W3, exactly the limit and just above it
     load_groups = {g: 5, g + 1: 6}
     g += 2
 
-    loads = {}
-    for group, delta in load_groups.items():
-        for q in range(case.group_periods):
-            window = (q - 1) // (case.win + case.settle)
-            loads[(group, q)] = 300 + (delta if window >= 2 and q >= 1 else 0)
+    def irail(grp, t):
+        step = load_groups.get(grp, 0) if window_of(case, t) >= 2 and t >= 0 else 0
+        return (300 + step, 100)
 
-    def sample(grp, q, n):
-        return (2400 + n, 1500 + (grp % 5))
+    run_groups(case, g, lambda grp, t, n: (2400 + n, 1500 + (grp % 5)), events=events,
+               irail=irail)
+    return case
 
-    rng = random.Random(3)
-    case.period(count=40)
-    for grp in range(g):
-        for q in range(case.group_periods):
-            ev, arg, cmd = events.get((grp, q), (EV_NONE, 0, CMD_START if q == 0 else CMD_NONE))
-            pair = [sample(grp, q, n) for n in range(2)]
-            case.period(vin=(pair[0][0], pair[1][0]), iin=(pair[0][1], pair[1][1]),
-                        irail=(loads.get((grp, q), 300), 100),
-                        vcyc=rng.randrange(0, SAMPLE_SPACING), ev=ev, arg=arg, cmd=cmd)
-    case.period(count=40)
+
+def case_contrast():
+    """Load contrast against its limit: a load that turns round inside the
+    group, a linear ramp that cancels, both rails just under a per-rail limit
+    with the same sign, one rail over it, and one rail under it."""
+    case = Case("pwrest_contrast", rails=2, win_blk=0, settle=2, var_shift=2, load_delta=40,
+                vset=(600, 1000), contrast=1050)
+    span = case.win + case.settle
+    shapes = ["turn", "ramp", "flat", "both_under", "one_over", "one_under"]
+
+    # A step of one code on a rail gives a contrast of VSET per period, 600
+    # and 1000 against a limit of 1050: each rail alone is under it.
+    def irail(g, t):
+        shape = shapes[g]
+        u = max(t, 0)
+        bump = 1 if t >= 0 and b_window(g % 2, window_of(case, t)) else 0
+        if shape == "turn":
+            return (300 + (u if u < 2 * span else 4 * span - u) // 8, 100)
+        if shape == "ramp":
+            return (300 + u // 8, 100)
+        if shape == "both_under":
+            return (300 + bump, 100 + bump)
+        if shape == "one_over":
+            return (300 + 2 * bump, 100)
+        if shape == "one_under":
+            return (300, 100 + bump)
+        return (300, 100)
+
+    run_groups(case, len(shapes), lambda g, t, n: (2000, 1200), irail=irail,
+               orders=[g % 2 for g in range(len(shapes))])
     return case
 
 
@@ -436,50 +633,59 @@ def case_rails():
                 states=(RAIL_REGULATE, RAIL_OFF), bands=(10, 6))
     events = {}
     # Rail 1 off: an out-of-band error there adds no flag
-    events[(0, window_period(case, 1, 4))] = (EV_ERR, (1 << 8) | 40, CMD_NONE)
+    events[(0, 1, 4)] = (EV_ERR, (1 << 8) | 40)
     # Rail 1 enabled into soft start, then regulating: both groups flagged
-    events[(1, window_period(case, 2, 2))] = (EV_STATE, 4 + RAIL_SOFT_START, CMD_NONE)
-    events[(2, 0)] = (EV_STATE, 4 + RAIL_REGULATE, CMD_START)
+    events[(1, 2, 2)] = (EV_STATE, 4 + RAIL_SOFT_START)
+    events[(2, -1, 0)] = (EV_STATE, 4 + RAIL_REGULATE)
     # Rail 1 regulating: its own band applies
-    events[(3, window_period(case, 0, 6))] = (EV_ERR, (1 << 8) | 6, CMD_NONE)
-    events[(4, window_period(case, 3, 6))] = (EV_ERR, (1 << 8) | 7, CMD_NONE)
-    events[(5, window_period(case, 1, 2))] = (EV_NACT, (1 << 3) | 1, CMD_NONE)
-    events[(6, window_period(case, 2, 2))] = (EV_BAND, (1 << 2) | 3, CMD_NONE)
-    run_groups(case, 8, lambda g, q, n: (2000, 1700 + g), events=events)
+    events[(3, 0, 6)] = (EV_ERR, (1 << 8) | 6)
+    events[(4, 3, 6)] = (EV_ERR, (1 << 8) | 7)
+    events[(5, 1, 2)] = (EV_NACT, (1 << 3) | 1)
+    events[(6, 2, 2)] = (EV_BAND, (1 << 2) | 3)
+    # Rail 1 disabled in a settle period: flagged by the state change and by
+    # the rail that regulated at the start and not at the end
+    events[(7, 2, -1)] = (EV_STATE, 4 + RAIL_OFF)
+    events[(8, -1, 0)] = (EV_STATE, 4 + RAIL_REGULATE)
+    run_groups(case, 10, lambda g, t, n: (2000, 1700 + g), events=events)
     return case
 
 
 def case_abort():
     case = Case("pwrest_abort", win_blk=0, settle=3, var_shift=1, var_init=4096)
-    events = {}
     aborts = [
-        1,                                  # A1 settle
-        window_period(case, 0, 10),         # A1
-        window_period(case, 1, -1),         # B1 settle
-        window_period(case, 1, 0),          # B1
-        window_period(case, 2, 31),         # B2, last period
-        window_period(case, 3, 20),         # A2
+        (0, -3),            # W1 settle
+        (0, 10),            # W1
+        (1, -1),            # W2 settle
+        (1, 0),             # W2
+        (2, 31),            # W3, last period
+        (3, 20),            # W4
     ]
-    for g, q in enumerate(aborts):
-        events[(g, q)] = (EV_NONE, 0, CMD_ABORT)
-    # Start while busy is ignored, then a clean group and a variance reload
-    events[(6, window_period(case, 1, 5))] = (EV_NONE, 0, CMD_START)
-    events[(7, window_period(case, 2, 5))] = (EV_NONE, 0, CMD_VAR_LOAD)
 
-    def sample(g, q, n):
-        window = max(q, 0) // (case.win + case.settle)
-        return (3000, 1200 - (4 if window in (1, 2) else 0) + n)
+    def sample(g, t, n):
+        return (3000, 1200 - (4 if window_of(case, t) in (1, 2) else 0) + n)
 
     case.period(count=20)
     rng = random.Random(11)
     for g in range(9):
-        span = case.group_periods
-        stop = aborts[g] + 1 if g < len(aborts) else span
+        lead_in = case.lfsr.draw(case.win + case.settle)
+        span = 1 + lead_in + case.body_periods
+        stop = span
+        marks = {}
+        if g < len(aborts):
+            q = window_period(case, *aborts[g]) + lead_in
+            marks[q] = CMD_ABORT
+            stop = q + 1
+        if g == 6:
+            # A start while busy is ignored and draws no lead-in
+            marks[window_period(case, 1, 5) + lead_in] = start_cmd(0, False)
+        if g == 7:
+            marks[window_period(case, 2, 5) + lead_in] = CMD_VAR_LOAD
         for q in range(stop):
-            ev, arg, cmd = events.get((g, q), (EV_NONE, 0, CMD_START if q == 0 else CMD_NONE))
-            pair = [sample(g, q - 1, n) for n in range(2)]
+            t = q - 1 - lead_in
+            cmd = start_cmd(g % 2, g != 8) if q == 0 else marks.get(q, CMD_NONE)
+            pair = [sample(g, t, n) for n in range(2)]
             case.period(vin=(pair[0][0], pair[1][0]), iin=(pair[0][1], pair[1][1]),
-                        vcyc=rng.randrange(0, SAMPLE_SPACING), ev=ev, arg=arg, cmd=cmd)
+                        vcyc=rng.randrange(0, SAMPLE_SPACING), cmd=cmd)
     case.period(count=40)
     return case
 
@@ -488,8 +694,10 @@ def case_long():
     case = Case("pwrest_long", win_blk=31, settle=0, var_shift=4, k=0x30,
                 var_init=0xFFFFFFFF, load_delta=0)
     case.period(count=8)
-    case.period(cmd=CMD_START)
-    levels = [(4095, 4095), (4095, 4090), (4095, 4090), (4095, 4095)]
+    case.period(cmd=start_cmd(1, True))
+    lead_in = case.lfsr.draw(case.win + case.settle)
+    case.period(count=lead_in)
+    levels = [(4095, 4090), (4095, 4095), (4095, 4095), (4095, 4090)]
     for window in range(4):
         vin, iin = levels[window]
         case.period(vin=(vin, vin), iin=(iin, iin), vcyc=0, count=case.win // 2)
@@ -499,26 +707,45 @@ def case_long():
     return case
 
 
-CASES = [case_const, case_ramp, case_quad, case_noise, case_step, case_flags,
-         case_rails, case_abort, case_long]
+CASES = [case_const, case_ramp, case_quad, case_noise, case_step, case_mirror, case_pool,
+         case_lock, case_lead, case_flags, case_contrast, case_rails, case_abort, case_long]
 
 
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
+def check_case(case, results, expected):
+    verdicts = [line.split() for line in expected if line.startswith("V ")]
+    if case.name == "pwrest_ramp":
+        assert results and all(dp == 0 for dp, _, _ in results), "ramp: dP not zero"
+    if case.name == "pwrest_quad":
+        assert results and all(z == 0 for _, z, _ in results), "quadratic: Z not zero"
+    if case.name == "pwrest_lock":
+        dps = [dp for dp, _, _ in results]
+        assert all(dp != 0 for dp in dps), "lock: no bias"
+        assert dps[0] == -dps[1] and dps[2] == -dps[3], "lock: bias does not cancel"
+        assert all(v[2] == "0" for v in verdicts), "lock: a verdict on a locked bias"
+    if case.name == "pwrest_pool":
+        codes = [int(v[2]) for v in verdicts]
+        single = [5 * int(v[5]) ** 2 * 256 > case.k * case.k * int(v[7]) for v in verdicts[:4]]
+        assert not any(single), "pool: a single group would pass"
+        assert codes[1] == VERDICT_NONE and codes[3] == VERDICT_B, "pool: not shallow"
+        assert verdicts[4][8] == verdicts[4][5] and verdicts[4][9] == "1", "pool: not cleared"
+    if case.name == "pwrest_contrast":
+        flags = [v[3] for v in verdicts]
+        assert flags == ["1", "0", "0", "1", "1", "0"], f"contrast: flags {flags}"
+
+
 def main():
     os.makedirs(CASE_DIR, exist_ok=True)
     for build in CASES:
         case = build()
         expected, results = simulate(case)
-        if case.name == "pwrest_ramp":
-            assert results and all(dp == 0 for dp, _ in results), "ramp: dP not zero"
-        if case.name == "pwrest_quad":
-            assert results and all(z == 0 for _, z in results), "quadratic: Z not zero"
+        check_case(case, results, expected)
         write_case(case, expected)
         verdicts = sum(1 for line in expected if line.startswith("V "))
         print(f"{case.name}: {sum(r['count'] for r in case.periods)} periods, "
-              f"{verdicts} verdicts")
+              f"{verdicts} group results")
     return 0
 
 

@@ -41,6 +41,18 @@ localparam integer BVR_NACT_W         = 3;
 localparam integer BVR_CNT16_W        = 16;
 
 // -----------------------------------------------------------------------------
+// Power estimator
+// -----------------------------------------------------------------------------
+localparam integer BVR_PE_TRUNC_W     = 24;
+localparam integer BVR_PE_SUM_W       = 29;
+localparam integer BVR_PE_POOL_W      = 5;
+localparam integer BVR_PE_LOADC_W     = 32;
+localparam integer BVR_PE_LOADC_LIM_W = 16;
+localparam integer BVR_PE_LFSR_W      = 16;
+localparam [15:0]  BVR_PE_LFSR_SEED   = 16'hACE1;
+localparam integer BVR_PE_RESULT_LAT  = 72;
+
+// -----------------------------------------------------------------------------
 // Compensator
 // -----------------------------------------------------------------------------
 localparam integer BVR_COEF_W         = 16;

@@ -97,7 +97,7 @@ localparam [11:0] BVR_REG_SHOOT_CNT   = 12'h334;
 // -----------------------------------------------------------------------------
 // Global configuration words, in register-block storage order
 // -----------------------------------------------------------------------------
-localparam integer BVR_GLOBALS             = 14;
+localparam integer BVR_GLOBALS             = 16;
 localparam integer BVR_GLOBAL_CTRL         = 0;
 localparam integer BVR_GLOBAL_PWM_CFG      = 1;
 localparam integer BVR_GLOBAL_COMP_CLAMP   = 2;
@@ -112,6 +112,8 @@ localparam integer BVR_GLOBAL_OPT_SETTLE   = 10;
 localparam integer BVR_GLOBAL_PE_CFG       = 11;
 localparam integer BVR_GLOBAL_PE_VAR_INIT  = 12;
 localparam integer BVR_GLOBAL_PE_LIMITS    = 13;
+localparam integer BVR_GLOBAL_OPT_POOL     = 14;
+localparam integer BVR_GLOBAL_PE_CONTRAST  = 15;
 localparam integer BVR_RAIL_WORDS          = 14;
 
 // -----------------------------------------------------------------------------

@@ -19,7 +19,7 @@ module tb_pwrest;
   localparam int REPORT_LIMIT = 10;
   localparam int SUM_W = 35;
   localparam int DONE_LATENCY = 3;
-  localparam int VERDICT_LATENCY = 43;
+  localparam int VERDICT_LATENCY = 72;
 
   localparam int EV_ERR = 1;
   localparam int EV_REJ = 2;
@@ -33,6 +33,8 @@ module tb_pwrest;
   localparam int CMD_START = 1;
   localparam int CMD_ABORT = 2;
   localparam int CMD_VAR_LOAD = 3;
+  localparam int CMD_ORDER = 4;
+  localparam int CMD_FIRST = 8;
 
   typedef struct {
     int count;
@@ -72,7 +74,10 @@ module tb_pwrest;
   logic [ 5:0] dt_wr = '0;
   logic [ 5:0] floor_wr = '0;
   logic        start = 1'b0;
+  logic        order = 1'b0;
+  logic        first = 1'b0;
   logic        abort = 1'b0;
+  logic [19:0] vset = '0;
   logic        rej_pulse = 1'b0;
 
   logic [ 4:0] cfg_win = '0;
@@ -84,11 +89,20 @@ module tb_pwrest;
   logic [15:0] cfg_rej_limit = '0;
   logic [ 9:0] cfg_load_delta = '0;
   logic [15:0] cfg_err_band = '0;
+  logic [15:0] cfg_contrast = '0;
 
   // ---------------------------------------------------------------------------
   // One instance per rail count, the case picks the one that is checked
   // ---------------------------------------------------------------------------
   logic [ 1:0] win_start;
+  logic [ 1:0] lead_in;
+  logic [ 1:0] group_begin;
+  logic [ 1:0] order_out;
+  logic [ 1:0] pair_done;
+  logic [28:0] pool_sum            [2];
+  logic [ 4:0] pool_n              [2];
+  logic [ 4:0] groups              [2];
+  logic [31:0] contrast            [2];
   logic [ 1:0] apply_b;
   logic [ 1:0] apply_a;
   logic [ 1:0] busy;
@@ -117,12 +131,15 @@ module tb_pwrest;
       .bvr_fe_err_vld_i        (err_vld[0]),
       .bvr_fe_verr_i           (verr[7:0]),
       .bvr_seq_state_i         (state[1:0]),
+      .bvr_seq_vset_i          (vset[9:0]),
       .bvr_seq_nactive_i       (nactive[2:0]),
       .bvr_opt_band_i          (band[1:0]),
       .bvr_prot_shoot_i        (shoot),
       .bvr_regs_dt_wr_i        (dt_wr),
       .bvr_regs_floor_wr_i     (floor_wr),
       .bvr_opt_group_start_i   (start),
+      .bvr_opt_group_order_i   (order),
+      .bvr_opt_group_first_i   (first),
       .bvr_opt_group_abort_i   (abort),
       .bvr_regs_pe_win_i       (cfg_win),
       .bvr_regs_pe_settle_i    (cfg_settle),
@@ -132,8 +149,12 @@ module tb_pwrest;
       .bvr_regs_pe_var_load_i  (cfg_var_load),
       .bvr_regs_pe_rej_limit_i (cfg_rej_limit),
       .bvr_regs_pe_load_delta_i(cfg_load_delta),
+      .bvr_regs_pe_contrast_i  (cfg_contrast),
       .bvr_regs_err_band_i     (cfg_err_band[7:0]),
       .bvr_pe_win_start_o      (win_start[0]),
+      .bvr_pe_lead_o           (lead_in[0]),
+      .bvr_pe_group_begin_o    (group_begin[0]),
+      .bvr_pe_order_o          (order_out[0]),
       .bvr_pe_apply_b_o        (apply_b[0]),
       .bvr_pe_apply_a_o        (apply_a[0]),
       .bvr_pe_busy_o           (busy[0]),
@@ -143,8 +164,13 @@ module tb_pwrest;
       .bvr_pe_verdict_vld_o    (verdict_vld[0]),
       .bvr_pe_verdict_o        (verdict[0]),
       .bvr_pe_group_flag_o     (group_flag[0]),
+      .bvr_pe_pair_done_o      (pair_done[0]),
       .bvr_pe_dp_o             (dp[0]),
       .bvr_pe_z_o              (z[0]),
+      .bvr_pe_sum_o            (pool_sum[0]),
+      .bvr_pe_pool_n_o         (pool_n[0]),
+      .bvr_pe_groups_o         (groups[0]),
+      .bvr_pe_contrast_o       (contrast[0]),
       .bvr_pe_var_o            (var_out[0])
   );
 
@@ -163,12 +189,15 @@ module tb_pwrest;
       .bvr_fe_err_vld_i        (err_vld),
       .bvr_fe_verr_i           (verr),
       .bvr_seq_state_i         (state),
+      .bvr_seq_vset_i          (vset),
       .bvr_seq_nactive_i       (nactive),
       .bvr_opt_band_i          (band),
       .bvr_prot_shoot_i        (shoot),
       .bvr_regs_dt_wr_i        (dt_wr),
       .bvr_regs_floor_wr_i     (floor_wr),
       .bvr_opt_group_start_i   (start),
+      .bvr_opt_group_order_i   (order),
+      .bvr_opt_group_first_i   (first),
       .bvr_opt_group_abort_i   (abort),
       .bvr_regs_pe_win_i       (cfg_win),
       .bvr_regs_pe_settle_i    (cfg_settle),
@@ -178,8 +207,12 @@ module tb_pwrest;
       .bvr_regs_pe_var_load_i  (cfg_var_load),
       .bvr_regs_pe_rej_limit_i (cfg_rej_limit),
       .bvr_regs_pe_load_delta_i(cfg_load_delta),
+      .bvr_regs_pe_contrast_i  (cfg_contrast),
       .bvr_regs_err_band_i     (cfg_err_band),
       .bvr_pe_win_start_o      (win_start[1]),
+      .bvr_pe_lead_o           (lead_in[1]),
+      .bvr_pe_group_begin_o    (group_begin[1]),
+      .bvr_pe_order_o          (order_out[1]),
       .bvr_pe_apply_b_o        (apply_b[1]),
       .bvr_pe_apply_a_o        (apply_a[1]),
       .bvr_pe_busy_o           (busy[1]),
@@ -189,8 +222,13 @@ module tb_pwrest;
       .bvr_pe_verdict_vld_o    (verdict_vld[1]),
       .bvr_pe_verdict_o        (verdict[1]),
       .bvr_pe_group_flag_o     (group_flag[1]),
+      .bvr_pe_pair_done_o      (pair_done[1]),
       .bvr_pe_dp_o             (dp[1]),
       .bvr_pe_z_o              (z[1]),
+      .bvr_pe_sum_o            (pool_sum[1]),
+      .bvr_pe_pool_n_o         (pool_n[1]),
+      .bvr_pe_groups_o         (groups[1]),
+      .bvr_pe_contrast_o       (contrast[1]),
       .bvr_pe_var_o            (var_out[1])
   );
 
@@ -230,7 +268,7 @@ module tb_pwrest;
     string line;
     string tag;
     int fields;
-    int v[12];
+    int v[14];
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("TEST %s FAILED: cannot open %s", test_name, path);
@@ -245,7 +283,7 @@ module tb_pwrest;
       if (tag == "cfg") begin
         fields = $sscanf(
             line,
-            "cfg %d %d %d %d %d %d %d %d %d %d",
+            "cfg %d %d %d %d %d %d %d %d %d %d %d %d %d",
             v[0],
             v[1],
             v[2],
@@ -255,7 +293,10 @@ module tb_pwrest;
             v[6],
             v[7],
             v[8],
-            v[9]
+            v[9],
+            v[10],
+            v[11],
+            v[12]
         );
         rails = v[0];
         cfg_win = 5'(v[1]);
@@ -266,6 +307,8 @@ module tb_pwrest;
         cfg_rej_limit = 16'(v[6]);
         cfg_load_delta = 10'(v[7]);
         cfg_err_band = {8'(v[9]), 8'(v[8])};
+        vset = {10'(v[11]), 10'(v[10])};
+        cfg_contrast = 16'(v[12]);
       end else if (tag == "init") begin
         fields = $sscanf(line, "init %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]);
         state   = {2'(v[1]), 2'(v[0])};
@@ -355,6 +398,7 @@ module tb_pwrest;
 
   always @(posedge clk) begin
     if (running && rst_n) begin
+      if (group_begin[sel]) check($sformatf("N %0d %0d", cur_period, order_out[sel]));
       if (apply_b[sel]) check($sformatf("B %0d", cur_period));
       if (apply_a[sel]) check($sformatf("A %0d", cur_period));
       if (win_start[sel]) check($sformatf("S %0d", cur_period));
@@ -372,17 +416,26 @@ module tb_pwrest;
         end
         check(group_line());
         check($sformatf(
-              "V %0d %0d %0d %0d %0d %0d",
+              "V %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
               cur_period,
               verdict[sel],
               group_flag[sel],
+              pair_done[sel],
               $signed(
                   dp[sel]
               ),
               $signed(
                   z[sel]
               ),
-              var_out[sel]
+              var_out[sel],
+              $signed(
+                  pool_sum[sel]
+              ),
+              pool_n[sel],
+              groups[sel],
+              $signed(
+                  contrast[sel]
+              )
               ));
       end
     end
@@ -404,6 +457,8 @@ module tb_pwrest;
       dt_wr        = '0;
       floor_wr     = '0;
       start        = 1'b0;
+      order        = 1'b0;
+      first        = 1'b0;
       abort        = 1'b0;
       cfg_var_load = 1'b0;
       rej_pulse    = 1'b0;
@@ -445,9 +500,11 @@ module tb_pwrest;
       end
 
       if (cyc == COMMAND_CYCLE) begin
-        start        = (rec.cmd == CMD_START);
-        abort        = (rec.cmd == CMD_ABORT);
-        cfg_var_load = (rec.cmd == CMD_VAR_LOAD);
+        start        = ((rec.cmd & 3) == CMD_START);
+        order        = (rec.cmd & CMD_ORDER) != 0;
+        first        = (rec.cmd & CMD_FIRST) != 0;
+        abort        = ((rec.cmd & 3) == CMD_ABORT);
+        cfg_var_load = ((rec.cmd & 3) == CMD_VAR_LOAD);
       end
     end
   endtask

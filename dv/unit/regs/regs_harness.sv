@@ -77,6 +77,13 @@ module regs_harness #(
   logic                  pe_group_flag = 1'b0;
   logic                  pe_busy = 1'b0;
   logic                  pe_flag = 1'b0;
+  logic                  pe_pair_done = 1'b0;
+  logic                  pe_order = 1'b0;
+  logic                  pe_lead = 1'b0;
+  logic [4:0]            pe_pool_n = '0;
+  logic [4:0]            pe_groups = '0;
+  logic [28:0]           pe_sum = '0;
+  logic [31:0]           pe_contrast = '0;
   logic [RAILS-1:0]      opt_converged = '0;
   logic [RAILS-1:0]      opt_trim_settled = '0;
   logic [15:0]           opt_decisions = '0;
@@ -143,6 +150,9 @@ module regs_harness #(
   wire                   pe_var_load;
   wire  [15:0]           pe_rej_limit;
   wire  [9:0]            pe_load_delta;
+  wire  [15:0]           pe_contrast_limit;
+  wire  [3:0]            opt_pairs;
+  wire  [7:0]            opt_trim_step_max;
 
   bvr_regs #(
       .RAILS (RAILS)
@@ -187,6 +197,13 @@ module regs_harness #(
       .bvr_pe_group_flag_i    (pe_group_flag),
       .bvr_pe_busy_i          (pe_busy),
       .bvr_pe_flag_i          (pe_flag),
+      .bvr_pe_pair_done_i     (pe_pair_done),
+      .bvr_pe_order_i         (pe_order),
+      .bvr_pe_lead_i          (pe_lead),
+      .bvr_pe_pool_n_i        (pe_pool_n),
+      .bvr_pe_groups_i        (pe_groups),
+      .bvr_pe_sum_i           (pe_sum),
+      .bvr_pe_contrast_i      (pe_contrast),
       .bvr_opt_converged_i    (opt_converged),
       .bvr_opt_trim_settled_i (opt_trim_settled),
       .bvr_opt_decisions_i    (opt_decisions),
@@ -251,7 +268,10 @@ module regs_harness #(
       .bvr_regs_pe_var_init_o (pe_var_init),
       .bvr_regs_pe_var_load_o (pe_var_load),
       .bvr_regs_pe_rej_limit_o(pe_rej_limit),
-      .bvr_regs_pe_load_delta_o(pe_load_delta)
+      .bvr_regs_pe_load_delta_o(pe_load_delta),
+      .bvr_regs_pe_contrast_o (pe_contrast_limit),
+      .bvr_regs_opt_pairs_o   (opt_pairs),
+      .bvr_regs_opt_trim_step_max_o(opt_trim_step_max)
   );
 
   // ---------------------------------------------------------------------------
@@ -340,6 +360,10 @@ module regs_harness #(
       12'h0B0: begin access = RO; end
       12'h0B4: begin access = RO; end
       12'h0B8: begin access = RO; end
+      12'h0BC: begin access = RW;  reset = 32'h0000_1002; mask = 32'h0000_FF0F; end
+      12'h0C0: begin access = RW;  reset = 32'h0000_01F4; mask = 32'h0000_FFFF; end
+      12'h0C4: begin access = RO; end
+      12'h0C8: begin access = RO; end
       12'h330: begin access = RO; end
       default: ;
     endcase
@@ -479,7 +503,9 @@ module regs_harness #(
   logic [31:0] model[logic [11:0]];
 
   // Sharing, estimator and optimizer words with a live copy
-  logic [11:0] opt_words[6] = '{12'h038, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h090};
+  logic [11:0] opt_words[8] = '{
+      12'h038, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h0BC, 12'h0C0
+  };
 
   int var_loads = 0;
 
@@ -548,6 +574,9 @@ module regs_harness #(
     check(pe_var_init === shadow(12'h08C), {where, ": PE_VAR_INIT"});
     w = shadow(12'h090);
     check(pe_rej_limit === w[15:0] && pe_load_delta === w[25:16], {where, ": PE_LIMITS"});
+    w = shadow(12'h0BC);
+    check(opt_pairs === w[3:0] && opt_trim_step_max === w[15:8], {where, ": OPT_POOL"});
+    check(pe_contrast_limit === shadow(12'h0C0) [15:0], {where, ": PE_CONTRAST"});
 
     for (int r = 0; r < RAILS; r++) begin
       logic [11:0] base = at('h100 + 'h40 * r);
@@ -1070,6 +1099,12 @@ module regs_harness #(
       pe_var        = 46'({$urandom, $urandom});
       pe_busy       = 1'($urandom);
       pe_flag       = 1'($urandom);
+      pe_order      = 1'($urandom);
+      pe_lead       = 1'($urandom);
+      pe_pool_n     = 5'($urandom);
+      pe_groups     = 5'($urandom);
+      pe_sum        = 29'($urandom);
+      pe_contrast   = $urandom;
       opt_converged = RAILS'($urandom);
       opt_trim_settled = RAILS'($urandom);
       opt_decisions = 16'($urandom);
@@ -1107,20 +1142,26 @@ module regs_harness #(
       reg_expect(12'h0AC, pe_var[31:0]);
       reg_expect(12'h0B0, {18'd0, pe_var[45:32]});
       reg_expect(12'h0B8, {14'd0, dpwm_state});
+      reg_expect(12'h0C4, {{3{pe_sum[28]}}, pe_sum});
+      reg_expect(12'h0C8, pe_contrast);
 
-      // Verdict and group flag follow the valid strobe only
+      // Verdict, group flag and pair mark follow the valid strobe only
       begin
         logic [1:0] verdict = 2'($urandom_range(2));
         logic flagged = 1'($urandom);
+        logic pair = 1'($urandom);
         @(negedge clk);
         pe_verdict     = verdict;
         pe_group_flag  = flagged;
+        pe_pair_done   = pair;
         pe_verdict_vld = 1'b1;
         @(negedge clk);
         pe_verdict_vld = 1'b0;
         pe_verdict     = ~verdict;
         pe_group_flag  = ~flagged;
-        reg_expect(12'h0B4, {27'd0, pe_flag, pe_busy, flagged, verdict});
+        pe_pair_done   = ~pair;
+        reg_expect(12'h0B4, {11'd0, pe_groups, 3'd0, pe_pool_n, pair, pe_lead, pe_order,
+                             pe_flag, pe_busy, flagged, verdict});
       end
     end
   endtask

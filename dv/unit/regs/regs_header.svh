@@ -82,6 +82,10 @@
     rtl_view["BVR_REG_PE_VAR_HI"]     = 32'(BVR_REG_PE_VAR_HI);
     rtl_view["BVR_REG_PE_STATUS"]     = 32'(BVR_REG_PE_STATUS);
     rtl_view["BVR_REG_PHASE_STATE"]   = 32'(BVR_REG_PHASE_STATE);
+    rtl_view["BVR_REG_OPT_POOL"]      = 32'(BVR_REG_OPT_POOL);
+    rtl_view["BVR_REG_PE_CONTRAST"]   = 32'(BVR_REG_PE_CONTRAST);
+    rtl_view["BVR_REG_PE_SUM"]        = 32'(BVR_REG_PE_SUM);
+    rtl_view["BVR_REG_PE_LOADC"]      = 32'(BVR_REG_PE_LOADC);
 
     // Rail, phase and counter addresses
     rtl_view["BVR_REG_RAIL_BASE"]      = 32'(BVR_REG_RAIL_BASE);
@@ -211,6 +215,9 @@
     view_field("BVR_PE_K", BVR_PE_K_LSB, BVR_BYTE_FIELD_W);
     view_field("BVR_PE_REJ_LIMIT", BVR_PE_REJ_LIMIT_LSB, BVR_PE_REJ_LIMIT_W);
     view_field("BVR_PE_LOAD_DELTA", BVR_PE_LOAD_DELTA_LSB, BVR_PE_LOAD_DELTA_W);
+    view_field("BVR_OPT_PAIRS", BVR_OPT_PAIRS_LSB, BVR_NIBBLE_FIELD_W);
+    view_field("BVR_OPT_TRIM_MAX_STEP", BVR_OPT_TRIM_MAX_LSB, BVR_DT_W);
+    view_field("BVR_PE_CONTRAST_LIMIT", BVR_PE_LOADC_LIM_LSB, BVR_PE_LOADC_LIM_W);
     view_field("BVR_LEARN_SEL_PHASE", BVR_LEARN_SEL_PHASE_LSB, $clog2(BVR_PHASES));
     view_field("BVR_LEARN_SEL_BAND", BVR_LEARN_SEL_BAND_LSB, $clog2(BVR_BANDS));
     view_field("BVR_LEARN_LH", BVR_LEARN_LH_LSB, BVR_DT_W);
@@ -230,6 +237,11 @@
     rtl_view["BVR_PE_GROUP_FLAGGED"]  = bit_at(BVR_PE_GROUP_FLAG);
     rtl_view["BVR_PE_BUSY"]           = bit_at(BVR_PE_BUSY);
     rtl_view["BVR_PE_WINDOW_FLAGGED"] = bit_at(BVR_PE_WIN_FLAG);
+    rtl_view["BVR_PE_ORDER_BAAB"]     = bit_at(BVR_PE_ORDER);
+    rtl_view["BVR_PE_LEAD_IN"]        = bit_at(BVR_PE_LEAD);
+    rtl_view["BVR_PE_PAIR_DONE"]      = bit_at(BVR_PE_PAIR);
+    view_field("BVR_PE_POOL_N", BVR_PE_POOL_N_LSB, BVR_PE_POOL_W);
+    view_field("BVR_PE_GROUPS", BVR_PE_GROUPS_LSB, BVR_PE_POOL_W);
 
     // Gate states
     rtl_view["BVR_PH_OFF"]     = 32'(BVR_PH_OFF);
@@ -276,6 +288,8 @@
     rtl_view["BVR_PE_VAR_INIT_RESET"]   = BVR_RESET_PE_VAR_INIT;
     rtl_view["BVR_PE_LIMITS_RESET"]     = BVR_RESET_PE_LIMITS;
     rtl_view["BVR_LEARN_SEL_RESET"]     = BVR_RESET_LEARN_SEL;
+    rtl_view["BVR_OPT_POOL_RESET"]      = BVR_RESET_OPT_POOL;
+    rtl_view["BVR_PE_CONTRAST_RESET"]   = BVR_RESET_PE_CONTRAST;
   endfunction
 
   // ---------------------------------------------------------------------------

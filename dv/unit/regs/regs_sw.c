@@ -57,6 +57,10 @@ static const struct {
     CONSTANT(BVR_REG_PE_VAR_HI),
     CONSTANT(BVR_REG_PE_STATUS),
     CONSTANT(BVR_REG_PHASE_STATE),
+    CONSTANT(BVR_REG_OPT_POOL),
+    CONSTANT(BVR_REG_PE_CONTRAST),
+    CONSTANT(BVR_REG_PE_SUM),
+    CONSTANT(BVR_REG_PE_LOADC),
     CONSTANT(BVR_REG_RAIL_BASE),
     CONSTANT(BVR_REG_RAIL_STRIDE),
     CONSTANT(BVR_RREG_VSET),
@@ -221,6 +225,10 @@ static const struct {
     CONSTANT(BVR_OPT_MAX_STEP_MASK),
     CONSTANT(BVR_OPT_SETTLE_SHIFT),
     CONSTANT(BVR_OPT_SETTLE_MASK),
+    CONSTANT(BVR_OPT_PAIRS_SHIFT),
+    CONSTANT(BVR_OPT_PAIRS_MASK),
+    CONSTANT(BVR_OPT_TRIM_MAX_STEP_SHIFT),
+    CONSTANT(BVR_OPT_TRIM_MAX_STEP_MASK),
     CONSTANT(BVR_PE_WIN_SHIFT),
     CONSTANT(BVR_PE_WIN_MASK),
     CONSTANT(BVR_PE_SETTLE_SHIFT),
@@ -233,6 +241,8 @@ static const struct {
     CONSTANT(BVR_PE_REJ_LIMIT_MASK),
     CONSTANT(BVR_PE_LOAD_DELTA_SHIFT),
     CONSTANT(BVR_PE_LOAD_DELTA_MASK),
+    CONSTANT(BVR_PE_CONTRAST_LIMIT_SHIFT),
+    CONSTANT(BVR_PE_CONTRAST_LIMIT_MASK),
     CONSTANT(BVR_LEARN_SEL_PHASE_SHIFT),
     CONSTANT(BVR_LEARN_SEL_PHASE_MASK),
     CONSTANT(BVR_LEARN_SEL_BAND_SHIFT),
@@ -259,6 +269,13 @@ static const struct {
     CONSTANT(BVR_PE_GROUP_FLAGGED),
     CONSTANT(BVR_PE_BUSY),
     CONSTANT(BVR_PE_WINDOW_FLAGGED),
+    CONSTANT(BVR_PE_ORDER_BAAB),
+    CONSTANT(BVR_PE_LEAD_IN),
+    CONSTANT(BVR_PE_PAIR_DONE),
+    CONSTANT(BVR_PE_POOL_N_SHIFT),
+    CONSTANT(BVR_PE_POOL_N_MASK),
+    CONSTANT(BVR_PE_GROUPS_SHIFT),
+    CONSTANT(BVR_PE_GROUPS_MASK),
     CONSTANT(BVR_PH_OFF),
     CONSTANT(BVR_PH_LS_ON),
     CONSTANT(BVR_PH_DEAD_LH),
@@ -301,6 +318,8 @@ static const struct {
     CONSTANT(BVR_PE_VAR_INIT_RESET),
     CONSTANT(BVR_PE_LIMITS_RESET),
     CONSTANT(BVR_LEARN_SEL_RESET),
+    CONSTANT(BVR_OPT_POOL_RESET),
+    CONSTANT(BVR_PE_CONTRAST_RESET),
 };
 
 #define HEADER_CONSTANTS ((int)(sizeof header_constants / sizeof header_constants[0]))
@@ -457,6 +476,8 @@ int bvr_sw_build(int rails) {
   reg_expect(BVR_REG_PE_VAR_INIT, BVR_PE_VAR_INIT_RESET, "PE_VAR_INIT reset");
   reg_expect(BVR_REG_PE_LIMITS, BVR_PE_LIMITS_RESET, "PE_LIMITS reset");
   reg_expect(BVR_REG_LEARN_SEL, BVR_LEARN_SEL_RESET, "LEARN_SEL reset");
+  reg_expect(BVR_REG_OPT_POOL, BVR_OPT_POOL_RESET, "OPT_POOL reset");
+  reg_expect(BVR_REG_PE_CONTRAST, BVR_PE_CONTRAST_RESET, "PE_CONTRAST reset");
   for (int rail = 0; rail < rails; rail++) {
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_VSET), BVR_VSET_RESET, "VSET reset");
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_SHED), BVR_SHED_RESET, "SHED reset");
@@ -535,6 +556,9 @@ int bvr_sw_build(int rails) {
   reg_write(BVR_REG_OPT_SETTLE, BVR_FIELD_SET(BVR_OPT_SETTLE, 512u));
   reg_write(BVR_REG_PE_CFG, BVR_FIELD_SET(BVR_PE_WIN, 7u) | BVR_FIELD_SET(BVR_PE_SETTLE, 8u) |
                                 BVR_FIELD_SET(BVR_PE_VAR_SHIFT, 4u) | BVR_FIELD_SET(BVR_PE_K, 0x30u));
+  reg_write(BVR_REG_OPT_POOL,
+            BVR_FIELD_SET(BVR_OPT_PAIRS, 3u) | BVR_FIELD_SET(BVR_OPT_TRIM_MAX_STEP, 8u));
+  reg_write(BVR_REG_PE_CONTRAST, BVR_FIELD_SET(BVR_PE_CONTRAST_LIMIT, 750u));
 
   /* Enable every rail, then wait for the boundary */
   reg_write(BVR_REG_CTRL, BVR_FIELD_SET(BVR_CTRL_RAIL_EN, rail_mask(rails)));
@@ -556,6 +580,13 @@ int bvr_sw_build(int rails) {
              "phase 3 range");
   reg_expect(BVR_REG_FE_RANGE(BVR_REJ_CH_IPH(2)), BVR_FE_IPH_RANGE_RESET, "phase 2 range");
   reg_expect_field(BVR_REG_OPT_CTRL, BVR_OPT_EN, BVR_OPT_EN, "OPT_EN");
+  reg_expect_field(BVR_REG_OPT_POOL, BVR_FIELD_SET(BVR_OPT_TRIM_MAX_STEP, 8u),
+                   BVR_OPT_TRIM_MAX_STEP_MASK, "TRIM_MAX_STEP");
+  reg_expect_field(BVR_REG_OPT_POOL, BVR_FIELD_SET(BVR_OPT_PAIRS, 3u), BVR_OPT_PAIRS_MASK, "PAIRS");
+  reg_expect(BVR_REG_PE_CONTRAST, 750u, "PE_CONTRAST");
+  reg_expect_field(BVR_REG_PE_STATUS, 0, BVR_PE_POOL_N_MASK | BVR_PE_GROUPS_MASK | BVR_PE_LEAD_IN,
+                   "no pooled group");
+  reg_expect(BVR_REG_PE_SUM, 0, "PE_SUM");
   for (int rail = 0; rail < rails; rail++) {
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_VSET), vset_word(rail), "VSET");
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_SHED), shed_word(), "SHED");
