@@ -805,8 +805,9 @@ equal to A in the other direction, so that the group is held at its floors and
 at 205, the group is marked converged. A clamp skip is not a decision.
 
 A decision runs pairs of estimator groups on the same A and B. The first group
-of each pair has order 0 (A-B-B-A) and the second order 1 (B-A-A-B), and the
-first group of the decision is marked first. A flagged group is run again in
+of each pair has order 0 (A-B-B-A) and the second order 1 (B-A-A-B). Only the
+first start of a decision is marked first, so the rerun of a flagged first
+group is not marked and counts in ``GROUPS``. A flagged group is run again in
 the same order. When a pair completes (section 10.3), a passing test ends the
 decision with its verdict, and an inconclusive test ends it as inconclusive
 once ``PAIRS`` pairs have completed (``PAIRS`` as live when the pair completes,
@@ -870,8 +871,14 @@ starts no new group until one window has closed clean. B is not applied while
 frozen, and a B already applied is replaced by A at the next boundary. The
 group is then flagged and run again as part of the same decision.
 
-A decision is dropped, with no verdict and no move, by the events below. The
-running group is aborted and A restored at the boundary of the event.
+A decision is dropped, with no verdict and no move, by the events below. A
+group that is running (from its accepted start to its result) is aborted
+(``bvr_opt_group_abort``) and A restored at the boundary of the event. A drop
+between two groups of a decision gives no abort pulse, and the next start is
+marked first. ``OPT_EN`` goes live at a boundary and is seen from the next
+cycle, so clearing it aborts the running group in the cycle after that
+boundary and restores A at the following boundary, while a B already live
+stays for that one period.
 
 ==================================================  ===========================
 Event                                               Group state of the rail
@@ -981,8 +988,8 @@ decision                          decision when its phase has an edge in the gro
                                   write wins over the restore of A at that boundary (section
                                   9 order). A write to another phase flags the running group,
                                   which is run again.
-``OPT_EN`` and a group result     ``OPT_EN`` cleared at the boundary that ends W4, or in the 72
-                                  cycles after it, aborts the group, and no result follows.
+``OPT_EN`` and a group result     ``OPT_EN`` cleared at the boundary that ends W4 aborts the
+                                  group in the next cycle, and no result follows.
 ``OPT_POOL`` and a decision       ``PAIRS`` is read when a pair completes, so a value lowered
                                   below the pairs already run ends the decision at its next
                                   pair. ``TRIM_MAX_STEP`` is read when a decision ends and at
