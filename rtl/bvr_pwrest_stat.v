@@ -221,17 +221,17 @@ module bvr_pwrest_stat #(
 
   reg [TRUNC_W-1:0] dp_t_q;
   reg [TRUNC_W-1:0] z_t_q;
-  reg [  MAG_W-1:0] z_mag_q;
+  reg [  MAG_W-1:0] z_norm_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dp_t_q  <= {TRUNC_W{1'b0}};
-      z_t_q   <= {TRUNC_W{1'b0}};
-      z_mag_q <= {MAG_W{1'b0}};
+      dp_t_q   <= {TRUNC_W{1'b0}};
+      z_t_q    <= {TRUNC_W{1'b0}};
+      z_norm_q <= {MAG_W{1'b0}};
     end else if (step_q == ST_TRUNC) begin
-      dp_t_q  <= truncate({{(Z_W - DP_W) {dp_q[DP_W-1]}}, dp_q});
-      z_t_q   <= truncate(z_q);
-      z_mag_q <= magnitude(truncate(z_q));
+      dp_t_q   <= truncate({{(Z_W - DP_W) {dp_q[DP_W-1]}}, dp_q});
+      z_t_q    <= truncate(z_q);
+      z_norm_q <= magnitude(truncate(z_q));
     end
   end
 
@@ -279,8 +279,8 @@ module bvr_pwrest_stat #(
   always @(*) begin
     case (step_q)
       ST_SQ_Z: begin
-        mul_a = {{(MUL_A_W - MAG_W) {1'b0}}, z_mag_q};
-        mul_b = {{(MUL_B_W - MAG_W) {1'b0}}, z_mag_q};
+        mul_a = {{(MUL_A_W - MAG_W) {1'b0}}, z_norm_q};
+        mul_b = {{(MUL_B_W - MAG_W) {1'b0}}, z_norm_q};
       end
       ST_SQ_K: begin
         mul_a = {{(MUL_A_W - K_W) {1'b0}}, k_i};
