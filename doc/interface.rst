@@ -749,17 +749,23 @@ windows and over its A windows. ``C`` is in units of 0.1 mW x period, and
 windows. The group is flagged when ``|C| > 2W x LIMIT``, with ``LIMIT``
 (``PE_CONTRAST``) in 0.1 mW.
 
-The reset value of ``LIMIT`` is 500 (50 mW). At steady load the contrast is
-set by the noise of the phase-current samples (1 LSB, 100 mA rms, on each of
-six phases once per period), which gives ``C / 2W`` a standard deviation of
-about 13 mW at 0.8 V and ``W`` = 256, so the reset limit is about four sigma
-and flags about one steady group in 10,000. A contrast just under the limit
-leaves a bias of up to about 55 mW of input power (50 mW over the stage
-efficiency) on the B-less-A difference of a group, which is why a load that
-turns round or toggles inside a group must be flagged. A ramp of 1 A per
-window that turns round in mid-group gives about 800 mW, and a 5 A toggle at
-the window rate up to 2 W. A linear ramp gives a contrast near zero and leaves
-its quadratic residue to the mirrored orders of a decision (section 11.1).
+The reset value of ``LIMIT`` is 4,000 (400 mW). It is set by the contrast of
+groups at a steady load, which is not noise alone. The phase currents are
+sampled in the high-side pulse, and a dead-time step moves the measured rail
+current. In the six-phase convergence tests at 0.8 V and ``W`` = 256, with
+steps up to 64 ticks, ``|C| / 2W`` of steady-load groups reached
+310 mW at 20 A and 134 mW at 60 A, largest on the groups with the largest
+steps and input-power changes, and it stayed within about 50 mW on most
+groups with small steps. A contrast that comes from the group's own B setting
+flags every rerun of the group, and the decision then never ends, so the
+limit must stay above it. A contrast just under the limit leaves a bias of up
+to about 440 mW of input power (400 mW over the stage efficiency) on the
+B-less-A difference of a group. The check catches a load that toggles or
+turns round sharply inside a group (a 5 A toggle at the window rate gives up
+to 2 W, and a ramp of 1 A per window that turns round in mid-group about
+800 mW). A linear ramp gives a contrast near zero, and the bias of a smooth
+turn is close to quadratic, which the mirrored orders of a decision cancel
+(section 11.1).
 
 10.5 Group result
 -----------------
@@ -1066,7 +1072,7 @@ Address     Name              Access  Reset        Fields
                                                    [12:8] POOL_N (n), [20:16] GROUPS
 0x0B8       PHASE_STATE       RO      0            [17:0] gate state, 3 bits per phase
 0x0BC       OPT_POOL          RW      0x00001002   [3:0] PAIRS, [15:8] TRIM_MAX_STEP ticks
-0x0C0       PE_CONTRAST       RW      0x000001F4   [15:0] LIMIT, load contrast in 0.1 mW
+0x0C0       PE_CONTRAST       RW      0x00000FA0   [15:0] LIMIT, load contrast in 0.1 mW
 0x0C4       PE_SUM            RO      0            Pooled sum S, signed, 29 bits sign-extended
 0x0C8       PE_LOADC          RO      0            Load contrast C of the last group, signed,
                                                    saturated to 32 bits

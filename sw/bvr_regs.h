@@ -391,6 +391,6 @@
 #define BVR_PE_LIMITS_RESET           0x00140008u
 #define BVR_LEARN_SEL_RESET           0x00000000u
 #define BVR_OPT_POOL_RESET            0x00001002u
-#define BVR_PE_CONTRAST_RESET         0x000001F4u
+#define BVR_PE_CONTRAST_RESET         0x00000FA0u
 
 #endif /* BVR_REGS_H */

@@ -174,7 +174,7 @@ localparam [15:0] BVR_RST_PE_REJ_LIMIT  = 16'd8;
 localparam [9:0]  BVR_RST_PE_LOAD_DELTA = 10'd20;
 localparam [3:0]  BVR_RST_OPT_PAIRS     = 4'd2;
 localparam [7:0]  BVR_RST_OPT_TRIM_MAX  = 8'd16;
-localparam [15:0] BVR_RST_PE_LOADC_LIM  = 16'd500;
+localparam [15:0] BVR_RST_PE_LOADC_LIM  = 16'd4000;
 localparam [4:0]  BVR_RST_LEARN_SEL     = 5'd0;
 
 // -----------------------------------------------------------------------------

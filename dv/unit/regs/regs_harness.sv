@@ -361,7 +361,7 @@ module regs_harness #(
       12'h0B4: begin access = RO; end
       12'h0B8: begin access = RO; end
       12'h0BC: begin access = RW;  reset = 32'h0000_1002; mask = 32'h0000_FF0F; end
-      12'h0C0: begin access = RW;  reset = 32'h0000_01F4; mask = 32'h0000_FFFF; end
+      12'h0C0: begin access = RW;  reset = 32'h0000_0FA0; mask = 32'h0000_FFFF; end
       12'h0C4: begin access = RO; end
       12'h0C8: begin access = RO; end
       12'h330: begin access = RO; end
