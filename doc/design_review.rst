@@ -314,3 +314,101 @@ with its state and the test that covers it.
        ``6p shoot_hold_mid`` (flag from the plant's loss model on the
        shortened LH edge, one floor rises once), ``unit-seqopt
        dtopt_ceiling``
+
+4. Third Review
+===============
+
+Four optimizer targets were missed, each through one false verdict that moved
+a dead time far from its optimum and was never undone. A decisive verdict
+confirmed by a repeat of the same group, a short dither, a per-rail load
+contrast and a trim step limit were proposed and reviewed against the
+requirements, and the review broke them as below. The fixes are in the
+Interface Specification, sections 9 to 11. Tests named ``unit-pwrest`` and
+``unit-regs`` are in this repository's unit lists. Tests named ``unit-dtopt``
+belong to the optimizer's unit testbench, and the top-level tests marked
+(model) were written from the specification against the optimizer reference
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 7 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-28
+     - At 20 A one group at an 8-tick step detects the real improvement with
+       p = 0.36 (sigma of dP about 8.3 mW against 21.9 mW of signal at
+       k = 3). A confirmed repeat needs two detections (p = 0.13), so most
+       decisions are inconclusive, and common mode counts as converged about
+       24 ticks from its optimum, about 0.37% of input power, with nothing
+       that undoes it.
+     - High
+     - A decision pools the truncated dP of its clean groups over up to
+       ``PAIRS`` pairs (``OPT_POOL``, reset 2) of groups on the same A and B
+       and tests 5 S\ :sup:`2` > n k\ :sup:`2` V after each pair. Step,
+       convergence and ``OPT_DECISIONS`` count decisions.
+     - ``unit-pwrest pwrest_pool`` (a loss of 1.8 sigma that every group
+       alone and the first pair miss, found after two pairs, then the pool
+       cleared by a new decision), ``unit-dtopt dtopt_pairs``,
+       ``unit-dtopt dtopt_rerun``, ``6p opt_conv_20a`` and ``6p
+       opt_conv_60a`` (model), and the 1.5 s runs of ``make long``
+   * - DR-29
+     - Events in a settle period belonged to no window. A phase shed in
+       B1's settle leaves A1 at N phases and the other windows at N - 1, so
+       dP is hundreds of mW, and Z inflates V for many groups. In the 4+2
+       build rail B disabled in a settle gives dP of about -11 W with no
+       flag.
+     - High
+     - Every window flag opens at the start of its settle, so the group
+       flag spans W1's settle to the end of W4, lead-in excluded. A rail
+       in REGULATE when the group begins and not when W4 ends also flags
+       the group.
+     - ``unit-pwrest pwrest_flags`` (phase count, ``DT_CMD`` write and error
+       band in each of the four settles), ``unit-pwrest pwrest_rails`` (rail
+       B disabled in W3's settle), ``6p opt_settle_shed``, ``6p
+       opt_settle_write`` and ``4p2 opt_settle_rail_b`` (model)
+   * - DR-30
+     - A group of W + G = 300 periods is three 2.5 kHz ripple cycles long, so
+       a repeat sees the ripple at nearly the same phase and a locked bias
+       passes both verdicts. The conduction loss of a linear load ramp is
+       quadratic in time and biases every A-B-B-A group the same way, with Z
+       and the load contrast both zero.
+     - Medium
+     - The groups of a decision alternate A-B-B-A and B-A-A-B, and the test
+       runs only on whole pairs. Each group starts after a lead-in of 0 to
+       2\ :sup:`m` - 1 periods from a 16-bit LFSR (x\ :sup:`16` +
+       x\ :sup:`14` + x\ :sup:`13` + x\ :sup:`11` + 1, seed 0xACE1).
+     - ``unit-pwrest pwrest_lock`` (a quadratic bias gives the two groups of
+       a pair equal and opposite dP and no verdict), ``unit-pwrest
+       pwrest_mirror``, ``unit-pwrest pwrest_lead``, ``6p opt_load_linear``
+       (model), ``6p dist_long_ripple_locked`` and the disturbance runs of
+       ``make long``
+   * - DR-31
+     - In the 4+2 build rail A at 0.6 V and rail B at 1.0 V each sit just
+       under a per-rail load-contrast limit with the same sign, and their
+       dP bias adds up to twice what the limit was sized for.
+     - Medium
+     - One load contrast, the sum over regulating rails of set point times
+       the B-less-A rail current, against ``PE_CONTRAST`` in 0.1 mW. Its
+       reset value, 400 mW, sits above the contrast that a 64-tick step
+       itself gives at a steady 20 A (310 mW), because a contrast from the
+       group's own B setting would flag every rerun.
+     - ``unit-pwrest pwrest_contrast`` (both rails under a per-rail limit
+       flagged, one rail under it not, a load turning round flagged, a
+       linear ramp not), ``unit-regs reset_values``, ``4p2
+       opt_contrast_two``, ``6p opt_load_turn`` and ``6p opt_load_delta``
+       (model)
+   * - DR-32
+     - A shoot-through flag on a phase whose edges the running group has not
+       shortened (during an A setting, or on a rail-B phase while a rail-A
+       group runs) matched no rule of the plan and backed nothing off.
+     - Medium
+     - The flag is charged to the cycle that produced it, 4 cycles before
+       the qualified event, and backs off both edges of the phase when that
+       cycle shortened none, as the design already did.
+     - ``6p opt_shoot_a_window``, ``4p2 opt_shoot_rail_b`` and ``6p
+       opt_shoot_qualify`` (model), ``unit-dtopt dtopt_shoot_other``,
+       ``6p shoot_outside_group``
