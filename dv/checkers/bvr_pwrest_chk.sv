@@ -17,7 +17,10 @@ module bvr_pwrest_chk #(
     input logic       bvr_pe_win_done_o,
     input logic       bvr_pe_verdict_vld_o,
     input logic [1:0] bvr_pe_verdict_o,
-    input logic       bvr_pe_group_flag_o
+    input logic       bvr_pe_group_flag_o,
+    input logic       bvr_pe_pair_done_o,
+    input logic       bvr_pe_group_begin_o,
+    input logic       bvr_pe_lead_o
 );
 
   // Registered history instead of $past, which Verilator 5.052 mishandles
@@ -88,6 +91,28 @@ module bvr_pwrest_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       bvr_pe_verdict_vld_o && bvr_pe_group_flag_o |-> bvr_pe_verdict_o == 2'd0)
   else $error("flagged group with a verdict");
+
+  a_pair_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvr_pe_verdict_vld_o && bvr_pe_pair_done_o |-> !bvr_pe_group_flag_o)
+  else $error("pooled test on a flagged group");
+
+  a_verdict_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvr_pe_verdict_vld_o && bvr_pe_verdict_o != 2'd0 |-> bvr_pe_pair_done_o)
+  else $error("verdict from a group that completed no pair");
+
+  // ---------------------------------------------------------------------------
+  // Lead-in
+  // ---------------------------------------------------------------------------
+  a_begin_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvr_pe_group_begin_o |-> bvr_dpwm_period_i && bvr_pe_lead_o && bvr_pe_busy_o)
+  else $error("group begins off a boundary or outside a lead-in");
+
+  a_lead_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) bvr_pe_lead_o |-> bvr_pe_busy_o)
+  else $error("lead-in with the estimator idle");
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) !(done_q && bvr_pe_win_done_o))
