@@ -407,7 +407,10 @@ boundary.
 
 The rail current (``IRAIL``) is the sum of the latest filtered mid-pulse samples
 of the rail's switching phases, in 100 mA, updated 3 cycles after each period
-boundary.
+boundary. The sum is taken in the boundary cycle. It holds the phases whose
+``bvr_seq_phase_on`` is high in that cycle and, for each, the latest mid-pulse
+sample whose port valid came at least 3 cycles before it, so a sample that
+arrives in the last two cycles of a period counts from the next boundary.
 
 7.2 Faults
 ----------
