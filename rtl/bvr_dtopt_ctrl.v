@@ -14,6 +14,8 @@ module bvr_dtopt_ctrl #(
     input wire [15:0] settle_i,
     input wire [ 7:0] step_start_i,
     input wire [ 7:0] step_max_i,
+    input wire [ 7:0] trim_max_i,
+    input wire [ 3:0] pairs_i,
     input wire [ 7:0] conv_count_i,
 
     // Rails and store
@@ -23,6 +25,7 @@ module bvr_dtopt_ctrl #(
     input wire [       95:0] live_i,
     input wire [       95:0] floor_i,
     input wire [        5:0] sw_dt_wr_i,
+    input wire [        5:0] sw_floor_wr_i,
     input wire [        5:0] shoot_i,
 
     // Estimator
@@ -32,9 +35,10 @@ module bvr_dtopt_ctrl #(
     input wire       pe_flag_i,
     input wire       pe_win_done_i,
     input wire       pe_win_flag_i,
-    input wire       pe_verdict_vld_i,
-    input wire [1:0] pe_verdict_i,
+    input wire       pe_result_i,
     input wire       pe_group_flag_i,
+    input wire       pe_pair_done_i,
+    input wire [1:0] pe_verdict_i,
 
     // Moves into the store
     output wire [11:0] opt_wr_o,
@@ -47,7 +51,10 @@ module bvr_dtopt_ctrl #(
 
     // Estimator handshake and status
     output wire             group_start_o,
+    output wire             group_order_o,
+    output wire             group_first_o,
     output wire             group_abort_o,
+    output wire             decided_o,
     output wire [RAILS-1:0] converged_o,
     output wire [RAILS-1:0] trim_settled_o,
     output wire [     15:0] decisions_o,
@@ -69,6 +76,7 @@ module bvr_dtopt_ctrl #(
   localparam integer RUN_W = 8;
   localparam integer SETTLE_W = 16;
   localparam integer COUNT_W = 16;
+  localparam integer PAIR_W = 4;
 
   localparam [DT_W-1:0] DT_MAX = BVR_DT_MAX[DT_W-1:0];
   localparam [DT_W-1:0] HARD_FLOOR = BVR_DT_HARD_FLOOR[DT_W-1:0];
@@ -95,6 +103,7 @@ module bvr_dtopt_ctrl #(
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_DECIDE = 3'd5;
   localparam [2:0] ST_LOAD = 3'd6;
+  localparam [2:0] ST_WAIT = 3'd7;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -164,7 +173,9 @@ module bvr_dtopt_ctrl #(
     {2{phase_on_i[0]}}
   };
   wire [STEP_W-1:0] step_first = (step_start_i == 8'd0) ? 8'd1 : step_start_i;
-  wire [STEP_W-1:0] step_limit = (step_max_i == 8'd0) ? 8'd1 : step_max_i;
+  wire [STEP_W-1:0] common_limit = (step_max_i == 8'd0) ? 8'd1 : step_max_i;
+  wire [STEP_W-1:0] trim_limit = (trim_max_i == 8'd0) ? 8'd1 : trim_max_i;
+  wire [PAIR_W-1:0] pair_limit = (pairs_i == 4'd0) ? 4'd1 : pairs_i;
 
   reg [SETTLE_W-1:0] settle_q[0:RAILS-1];
   reg [RAILS-1:0] regulate;
@@ -257,11 +268,22 @@ module bvr_dtopt_ctrl #(
   reg [EDGES-1:0] in_b_q;
   reg accept_pend_q;
   reg [1:0] verdict_q;
-  reg group_flag_q;
   reg start_q;
   reg abort_q;
+
+  // Decision in hand
+  reg open_q;
+  reg order_q;
+  reg first_q;
+  reg [PAIR_W-1:0] pairs_q;
+  reg held_q;
   reg [COUNT_W-1:0] decisions_q;
   reg [RAILS-1:0] trim_settled_q;
+
+  // Trim groups have their own largest step
+  wire is_trim = (slot_q >= TRIM_BASE);
+  wire [STEP_W-1:0] step_limit = is_trim ? trim_limit : common_limit;
+  wire [STEP_W-1:0] step_fresh = (is_trim && step_first > trim_limit) ? trim_limit : step_first;
 
   // ===========================================================================
   // Selection
@@ -281,6 +303,7 @@ module bvr_dtopt_ctrl #(
   reg [EDGES*DT_W-1:0] b_next;
   reg [EDGES-1:0] moving;
   reg [EDGES-1:0] shorter;
+  reg [EDGES-1:0] pinned;
 
   integer e;
 
@@ -297,6 +320,8 @@ module bvr_dtopt_ctrl #(
       else if (down_cur_q)
         b_next[e*DT_W+:DT_W] = (diff[DT_W] || diff < low) ? low[DT_W-1:0] : diff[DT_W-1:0];
       else b_next[e*DT_W+:DT_W] = (sum > {1'b0, DT_MAX}) ? DT_MAX : sum[DT_W-1:0];
+      // At 205 with the floor at 205, so clamped in both directions
+      pinned[e]  = !member_q[e] || (live_i[e*DT_W+:DT_W] == DT_MAX && low == {1'b0, DT_MAX});
       moving[e]  = member_q[e] && (b_q[e*DT_W+:DT_W] != a_q[e*DT_W+:DT_W]);
       shorter[e] = b_q[e*DT_W+:DT_W] < a_q[e*DT_W+:DT_W];
     end
@@ -321,7 +346,7 @@ module bvr_dtopt_ctrl #(
     new_counting = counting_cur_q;
     new_moved    = moved_cur_q;
     new_run      = run_cur_q;
-    if (state_q == ST_CHECK) begin
+    if (skip) begin
       // Clamp skip: reverse only
       new_down  = ~down_cur_q;
       new_moved = 1'b0;
@@ -342,25 +367,37 @@ module bvr_dtopt_ctrl #(
     end else begin
       new_step = double_step(step_cur_q, step_limit);
     end
-    new_conv = new_counting && (new_run >= conv_count_i);
+    // A group clamped both ways has nowhere left to go
+    if (skip) new_conv = conv_q[slot_q] || held_q;
+    else new_conv = new_counting && (new_run >= conv_count_i);
   end
 
   // ===========================================================================
   // Sequencing
   // ===========================================================================
-  wire group_done = (state_q == ST_CHECK && !(|moving)) || (state_q == ST_DECIDE && !group_flag_q);
-  wire decided = (state_q == ST_DECIDE) && !group_flag_q;
+  // A decision holds its A and B, so a later group of it never finds B equal
+  // to A and a clamp skip only happens at a decision's first group.
+  wire skip = (state_q == ST_CHECK) && !(|moving);
+  wire decided = (state_q == ST_DECIDE);
+  wire group_done = skip || decided;
   wire start_ok = enable_i && (|ready) && !frozen && !pe_busy_i;
-  wire abort_now = !enable_i || (|shoot_i) || (RAILS > 1 ? band_load_i[rail_q] : band_load_i[0]) ||
-      !(RAILS > 1 ? regulate[rail_q] : regulate[0]);
+  wire next_ok = enable_i && (RAILS > 1 ? ready[rail_q] : ready[0]) && !frozen && !pe_busy_i;
   wire [EDGES-1:0] sw_edges = {
-    {2{sw_dt_wr_i[5]}},
-    {2{sw_dt_wr_i[4]}},
-    {2{sw_dt_wr_i[3]}},
-    {2{sw_dt_wr_i[2]}},
-    {2{sw_dt_wr_i[1]}},
-    {2{sw_dt_wr_i[0]}}
+    {2{sw_dt_wr_i[5] | sw_floor_wr_i[5]}},
+    {2{sw_dt_wr_i[4] | sw_floor_wr_i[4]}},
+    {2{sw_dt_wr_i[3] | sw_floor_wr_i[3]}},
+    {2{sw_dt_wr_i[2] | sw_floor_wr_i[2]}},
+    {2{sw_dt_wr_i[1] | sw_floor_wr_i[1]}},
+    {2{sw_dt_wr_i[0] | sw_floor_wr_i[0]}}
   };
+
+  // OPT_EN goes live at a boundary and is seen from the next cycle, so a
+  // clear drops the decision at once and the restore of A waits for the next
+  // boundary. The other events are boundary events.
+  wire drop_now = !enable_i || (period_i && ((|shoot_i) || (|(sw_edges & member_q)) ||
+      (RAILS > 1 ? band_load_i[rail_q] : band_load_i[0]) ||
+      !(RAILS > 1 ? regulate[rail_q] : regulate[0])));
+  wire last_pair = (pairs_q + 1'b1) >= pair_limit;
 
   // Boundary moves
   reg [EDGES-1:0] opt_wr;
@@ -372,10 +409,8 @@ module bvr_dtopt_ctrl #(
     use_b    = 1'b0;
     learn_wr = {EDGES{1'b0}};
     if (period_i) begin
-      if (state_q == ST_RUN) begin
-        if (abort_now) begin
-          opt_wr = in_b_q;
-        end else if (pe_apply_b_i && !frozen) begin
+      if (state_q == ST_RUN && !drop_now) begin
+        if (pe_apply_b_i && !frozen) begin
           opt_wr = member_q;
           use_b  = 1'b1;
         end else if (pe_apply_a_i || frozen) begin
@@ -385,6 +420,8 @@ module bvr_dtopt_ctrl #(
         opt_wr   = member_q;
         use_b    = 1'b1;
         learn_wr = member_q;
+      end else begin
+        opt_wr = in_b_q;
       end
     end
   end
@@ -406,77 +443,112 @@ module bvr_dtopt_ctrl #(
       a_q            <= {EDGES * DT_W{1'b0}};
       b_q            <= {EDGES * DT_W{1'b0}};
       in_b_q         <= {EDGES{1'b0}};
+      held_q         <= 1'b0;
       accept_pend_q  <= 1'b0;
       verdict_q      <= 2'd0;
-      group_flag_q   <= 1'b0;
       start_q        <= 1'b0;
       abort_q        <= 1'b0;
+      open_q         <= 1'b0;
+      order_q        <= 1'b0;
+      first_q        <= 1'b0;
+      pairs_q        <= {PAIR_W{1'b0}};
     end else begin
       start_q <= 1'b0;
       abort_q <= 1'b0;
-      if (period_i) accept_pend_q <= 1'b0;
+      if (period_i) begin
+        accept_pend_q <= 1'b0;
+        if (state_q != ST_RUN || drop_now) in_b_q <= {EDGES{1'b0}};
+      end
 
       case (state_q)
         ST_IDLE: begin
           if (period_i && start_ok) state_q <= ST_SELECT;
         end
 
-        // Group in hand, then its working state
+        // Group in hand and its working state, kept through a decision
         ST_SELECT: begin
-          rail_q   <= rail_pick;
-          slot_q   <= pick_slot;
-          edge_q   <= pick_edge;
-          code_q   <= pick_common ? {3'b000, rail_pick, pick_hl} : {1'b1, pick_edge};
-          member_q <= pick_member;
-          state_q  <= ST_LOAD;
+          if (!open_q) begin
+            rail_q   <= rail_pick;
+            slot_q   <= pick_slot;
+            edge_q   <= pick_edge;
+            code_q   <= pick_common ? {3'b000, rail_pick, pick_hl} : {1'b1, pick_edge};
+            member_q <= pick_member;
+          end
+          state_q <= ST_LOAD;
         end
 
         ST_LOAD: begin
-          step_cur_q     <= fresh_q[slot_q] ? step_first : step_q[slot_q];
-          down_cur_q     <= fresh_q[slot_q] | down_q[slot_q];
-          early_cur_q    <= fresh_q[slot_q] | early_q[slot_q];
-          counting_cur_q <= ~fresh_q[slot_q] & counting_q[slot_q];
-          moved_cur_q    <= ~fresh_q[slot_q] & moved_q[slot_q];
-          run_cur_q      <= fresh_q[slot_q] ? {RUN_W{1'b0}} : run_q[slot_q];
-          state_q        <= ST_PREP;
+          if (!open_q) begin
+            step_cur_q     <= fresh_q[slot_q] ? step_fresh : step_q[slot_q];
+            down_cur_q     <= fresh_q[slot_q] | down_q[slot_q];
+            early_cur_q    <= fresh_q[slot_q] | early_q[slot_q];
+            counting_cur_q <= ~fresh_q[slot_q] & counting_q[slot_q];
+            moved_cur_q    <= ~fresh_q[slot_q] & moved_q[slot_q];
+            run_cur_q      <= fresh_q[slot_q] ? {RUN_W{1'b0}} : run_q[slot_q];
+          end
+          state_q <= ST_PREP;
         end
 
         ST_PREP: begin
           a_q     <= live_i;
           b_q     <= b_next;
+          held_q  <= &pinned;
           state_q <= ST_CHECK;
         end
 
         ST_CHECK: begin
           if (|moving) begin
             start_q <= 1'b1;
+            first_q <= !open_q;
             state_q <= ST_RUN;
+            if (!open_q) begin
+              open_q  <= 1'b1;
+              order_q <= 1'b0;
+              pairs_q <= {PAIR_W{1'b0}};
+            end
           end else begin
             state_q <= ST_IDLE;
           end
         end
 
         ST_RUN: begin
-          if (period_i && abort_now) begin
-            in_b_q  <= {EDGES{1'b0}};
+          if (drop_now) begin
             abort_q <= 1'b1;
+            open_q  <= 1'b0;
             state_q <= ST_IDLE;
           end else begin
             if (period_i) begin
-              if (pe_apply_b_i && !frozen) in_b_q <= member_q & ~sw_edges;
+              if (pe_apply_b_i && !frozen) in_b_q <= member_q;
               else if (pe_apply_a_i || frozen) in_b_q <= {EDGES{1'b0}};
-              else in_b_q <= in_b_q & ~sw_edges;
             end
-            if (pe_verdict_vld_i) begin
-              verdict_q    <= pe_verdict_i;
-              group_flag_q <= pe_group_flag_i;
-              state_q      <= ST_DECIDE;
+
+            // A flagged group runs again in the same order
+            if (pe_result_i) begin
+              if (!pe_group_flag_i) order_q <= ~order_q;
+              if (pe_pair_done_i) pairs_q <= pairs_q + 1'b1;
+              if (pe_pair_done_i && (pe_verdict_i != 2'd0 || last_pair)) begin
+                verdict_q <= pe_verdict_i;
+                state_q   <= ST_DECIDE;
+              end else begin
+                state_q <= ST_WAIT;
+              end
             end
           end
         end
 
+        // Between the groups of a decision
+        ST_WAIT: begin
+          if (drop_now) begin
+            open_q  <= 1'b0;
+            state_q <= ST_IDLE;
+          end else if (period_i && next_ok) begin
+            state_q <= ST_SELECT;
+          end
+        end
+
         ST_DECIDE: begin
-          accept_pend_q <= !group_flag_q && (verdict_q == VERDICT_B);
+          accept_pend_q <= (verdict_q == VERDICT_B);
+          open_q        <= 1'b0;
           state_q       <= ST_IDLE;
         end
 
@@ -519,11 +591,11 @@ module bvr_dtopt_ctrl #(
         counting_q[slot_q] <= new_counting;
         moved_q[slot_q]    <= new_moved;
         run_q[slot_q]      <= new_run;
-        conv_q[slot_q]     <= decided ? new_conv : conv_q[slot_q];
+        conv_q[slot_q]     <= new_conv;
         if (RAILS > 1) turn_q <= ~rail_q;
         if (common_q[rail_q]) begin
           cm_hl_q[rail_q] <= ~cm_hl_q[rail_q];
-          if (decided && new_conv && conv_q[slot_q^1]) common_q[rail_q] <= 1'b0;
+          if (new_conv && conv_q[slot_q^1]) common_q[rail_q] <= 1'b0;
         end else begin
           trim_ptr_q[rail_q] <= next_edge(edge_q);
         end
@@ -578,7 +650,10 @@ module bvr_dtopt_ctrl #(
   assign use_b_o        = use_b;
   assign frozen_o       = frozen;
   assign group_start_o  = start_q;
+  assign group_order_o  = order_q;
+  assign group_first_o  = first_q;
   assign group_abort_o  = abort_q;
+  assign decided_o      = decided;
   assign converged_o    = ~common_q;
   assign trim_settled_o = trim_settled_q;
   assign decisions_o    = decisions_q;

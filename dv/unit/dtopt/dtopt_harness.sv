@@ -50,6 +50,8 @@ module dtopt_harness
   logic [       15:0] settle;
   logic [        7:0] step_start;
   logic [        7:0] step_max;
+  logic [        7:0] trim_max;
+  logic [        3:0] pairs;
   logic [        7:0] conv_r;
   logic [        4:0] learn_sel;
   logic               pe_busy;
@@ -59,8 +61,9 @@ module dtopt_harness
   logic               pe_win_done;
   logic               pe_win_flag;
   logic               pe_verdict_vld;
-  logic [        1:0] pe_verdict;
   logic               pe_group_flag;
+  logic               pe_pair_done;
+  logic [        1:0] pe_verdict;
 
   logic [       47:0] opt_dt_lh;
   logic [       47:0] opt_dt_hl;
@@ -69,6 +72,8 @@ module dtopt_harness
   logic [RAILS*2-1:0] opt_band;
   logic [  RAILS-1:0] opt_shoot_fault;
   logic               group_start;
+  logic               group_order;
+  logic               group_first;
   logic               group_abort;
   logic [  RAILS-1:0] converged;
   logic [  RAILS-1:0] trim_settled;
@@ -104,6 +109,8 @@ module dtopt_harness
       .bvr_regs_opt_settle_i  (settle),
       .bvr_regs_opt_step_i    (step_start),
       .bvr_regs_opt_step_max_i(step_max),
+      .bvr_regs_opt_trim_step_max_i(trim_max),
+      .bvr_regs_opt_pairs_i   (pairs),
       .bvr_regs_opt_conv_i    (conv_r),
       .bvr_regs_learn_sel_i   (learn_sel),
       .bvr_pe_busy_i          (pe_busy),
@@ -113,8 +120,9 @@ module dtopt_harness
       .bvr_pe_win_done_i      (pe_win_done),
       .bvr_pe_win_flag_i      (pe_win_flag),
       .bvr_pe_verdict_vld_i   (pe_verdict_vld),
-      .bvr_pe_verdict_i       (pe_verdict),
       .bvr_pe_group_flag_i    (pe_group_flag),
+      .bvr_pe_pair_done_i     (pe_pair_done),
+      .bvr_pe_verdict_i       (pe_verdict),
       .bvr_opt_dt_lh_o        (opt_dt_lh),
       .bvr_opt_dt_hl_o        (opt_dt_hl),
       .bvr_opt_floor_lh_o     (opt_floor_lh),
@@ -122,6 +130,8 @@ module dtopt_harness
       .bvr_opt_band_o         (opt_band),
       .bvr_opt_shoot_fault_o  (opt_shoot_fault),
       .bvr_opt_group_start_o  (group_start),
+      .bvr_opt_group_order_o  (group_order),
+      .bvr_opt_group_first_o  (group_first),
       .bvr_opt_group_abort_o  (group_abort),
       .bvr_opt_converged_o    (converged),
       .bvr_opt_trim_settled_o (trim_settled),
@@ -147,9 +157,18 @@ module dtopt_harness
   bit        req_flag;
   dtopt_model model;
 
-  // Logs
+  int        lead_max;
+  bit        flag_groups[$];
+
+  // Logs. The start lists hold the first group of each decision, and the
+  // group lists every group.
   int        start_codes[$];
   int        start_steps[$];
+  int        group_codes[$];
+  bit        group_orders[$];
+  bit        group_firsts[$];
+  bit        group_flags[$];
+  int        pool_at_verdict[$];
   int        errors;
   int        aborts_seen;
   int        faults_seen;
@@ -194,8 +213,11 @@ module dtopt_harness
   int done_timer;
   bit done_flag;
   int verdict_timer;
-  int loss_a;
-  int loss_b;
+  int lead;
+  bit order_g;
+  int window_loss[4];
+  int pool_sum;
+  int pool_count;
 
   // Check state
   int cycle_in_period;
@@ -235,10 +257,14 @@ module dtopt_harness
       pe_flag         = 0;
       pe_win_done     = 0;
       pe_win_flag     = 0;
-      pe_verdict_vld  = 0;
+      pe_verdict_vld   = 0;
       pe_verdict      = 0;
       pe_group_flag   = 0;
+      pe_pair_done    = 0;
       pe_busy         = 0;
+      lead            = 0;
+      pool_sum        = 0;
+      pool_count      = 0;
       if (model != null) model.reset();
     end else if (model != null) begin
       check_outputs();
@@ -259,28 +285,33 @@ module dtopt_harness
         if (floor_of(e) != model.floor_v[e])
           fail($sformatf("edge %0d floor %0d, model %0d", e, floor_of(e), model.floor_v[e]));
       end
-      if (group_abort !== model.exp_abort)
-        fail($sformatf("abort %0b, model %0b", group_abort, model.exp_abort));
       if (opt_shoot_fault !== model.exp_fault[RAILS-1:0])
         fail($sformatf("shoot fault %b, model %b", opt_shoot_fault, model.exp_fault));
       want_start = model.exp_start;
       want_code  = model.exp_code;
       want_step  = model.exp_step;
       seen_start = 0;
-    end else if (group_abort) begin
-      fail("abort away from a boundary");
     end
+    if (group_abort !== model.exp_abort)
+      fail($sformatf("abort %0b, model %0b", group_abort, model.exp_abort));
     if (group_abort) aborts_seen++;
     if (|opt_shoot_fault) faults_seen++;
 
     if (group_start) begin
       if (!want_start || seen_start) fail("group start the model did not expect");
-      else if (int'(group_code) != want_code || int'(group_step) != want_step)
-        fail($sformatf("group %0d step %0d, model group %0d step %0d", group_code, group_step,
-                       want_code, want_step));
+      else if (int'(group_code) != want_code || int'(group_step) != want_step ||
+               group_order !== model.exp_order || group_first !== model.exp_first)
+        fail($sformatf("group %0d step %0d order %0b first %0b, model %0d step %0d order %0b first %0b",
+                       group_code, group_step, group_order, group_first, want_code, want_step,
+                       model.exp_order, model.exp_first));
       seen_start = 1;
-      start_codes.push_back(int'(group_code));
-      start_steps.push_back(int'(group_step));
+      if (group_first) begin
+        start_codes.push_back(int'(group_code));
+        start_steps.push_back(int'(group_step));
+      end
+      group_codes.push_back(int'(group_code));
+      group_orders.push_back(group_order);
+      group_firsts.push_back(group_first);
     end
 
     // Status just ahead of the boundary
@@ -302,6 +333,20 @@ module dtopt_harness
   // ---------------------------------------------------------------------------
   // Estimator stand-in
   // ---------------------------------------------------------------------------
+  // Settle and window segments alternate after a lead-in. B is live in
+  // windows 2 and 3 of an A-B-B-A group and in windows 1 and 4 of B-A-A-B.
+  function automatic bit b_window(int window, bit order);
+    return order ? (window == 0 || window == 3) : (window == 1 || window == 2);
+  endfunction
+
+  task automatic start_segment();
+    int window = segment / 2;
+    bit now_b = (segment < 8) && b_window(window, order_g);
+    bit was_b = (segment > 0) && b_window(window - 1, order_g);
+    if (now_b && !was_b) pe_apply_b = 1;
+    if (!now_b && was_b) pe_apply_a = 1;
+  endtask
+
   task automatic run_estimator();
     bit close = 0;
     cycle_in_period = (cycle_in_period + 1) % PERIOD;
@@ -309,16 +354,22 @@ module dtopt_harness
     pe_apply_b      = 0;
     pe_apply_a      = 0;
     pe_win_done     = 0;
-    pe_verdict_vld  = 0;
+    pe_verdict_vld   = 0;
 
     if (group_start && !busy) begin
-      busy = 1;
-      pend = 1;
+      busy    = 1;
+      pend    = 1;
+      order_g = group_order;
+      if (group_first) begin
+        pool_sum   = 0;
+        pool_count = 0;
+      end
     end
     if (group_abort && busy) begin
       busy          = 0;
       pend          = 0;
       segment       = -1;
+      lead          = 0;
       verdict_timer = 0;
     end
     pe_flag = window_flag;
@@ -326,10 +377,20 @@ module dtopt_harness
     if (period) begin
       if (pend) begin
         pend          = 0;
-        segment       = 0;
-        seg_count     = 0;
-        group_flagged = 0;
+        lead          = (lead_max > 0) ? $urandom_range(0, lead_max) : 0;
+        group_flagged = (flag_groups.size() > 0) ? flag_groups.pop_front() : 0;
         close         = 1;
+        if (lead == 0) begin
+          segment   = 0;
+          seg_count = 0;
+          start_segment();
+        end
+      end else if (lead > 0) begin
+        if (--lead == 0) begin
+          segment   = 0;
+          seg_count = 0;
+          start_segment();
+        end
       end else if (segment >= 0) begin
         seg_count++;
         if (seg_count >= ((segment % 2 == 0) ? SETTLE_PERIODS : WINDOW_PERIODS)) begin
@@ -337,12 +398,10 @@ module dtopt_harness
           if (segment % 2 == 1) begin
             close = 1;
             group_flagged |= window_flag;
-            if (segment == 1) loss_a = loss();
-            if (segment == 3) loss_b = loss();
+            window_loss[segment/2] = loss();
           end
           segment++;
-          if (segment == 2) pe_apply_b = 1;
-          if (segment == 6) pe_apply_a = 1;
+          start_segment();
           if (segment == 8) begin
             segment       = -1;
             verdict_timer = VERDICT_DELAY;
@@ -365,13 +424,7 @@ module dtopt_harness
         pe_win_done = 1;
         pe_win_flag = done_flag;
       end
-      if (verdict_timer > 0 && --verdict_timer == 0 && busy) begin
-        pe_verdict_vld = 1;
-        pe_group_flag  = group_flagged;
-        pe_verdict     = 2'(next_verdict());
-        busy           = 0;
-        verdicts_seen++;
-      end
+      if (verdict_timer > 0 && --verdict_timer == 0 && busy) group_report();
     end
 
     if (req_flag) begin
@@ -381,13 +434,33 @@ module dtopt_harness
     pe_busy = busy;
   endtask
 
+  // End of a group: flag, pool of clean groups, and the pooled verdict when a
+  // clean B-A-A-B group completes a pair
+  task automatic group_report();
+    int dp = 0;
+    pe_verdict_vld = 1;
+    pe_group_flag  = group_flagged;
+    pe_pair_done   = !group_flagged && order_g;
+    pe_verdict     = 0;
+    busy          = 0;
+    group_flags.push_back(group_flagged);
+    if (!group_flagged) begin
+      for (int w = 0; w < 4; w++) dp += b_window(w, order_g) ? window_loss[w] : -window_loss[w];
+      pool_sum += dp;
+      pool_count++;
+      if (order_g) begin
+        pe_verdict = 2'(next_verdict());
+        pool_at_verdict.push_back(pool_count);
+        verdicts_seen++;
+      end
+    end
+  endtask
+
   function automatic int next_verdict();
-    int diff;
     if (script.size() > 0) return script.pop_front();
     if (noise_pct > 0 && $urandom_range(0, 99) < noise_pct) return $urandom_range(0, 2);
-    diff = loss_b - loss_a;
-    if (diff < -loss_margin) return VERDICT_B;
-    if (diff > loss_margin) return VERDICT_A;
+    if (pool_sum < -loss_margin * pool_count) return VERDICT_B;
+    if (pool_sum > loss_margin * pool_count) return VERDICT_A;
     return 0;
   endfunction
 
@@ -436,6 +509,8 @@ module dtopt_harness
     settle     = 16'(cfg.settle);
     step_start = 8'(cfg.step_start);
     step_max   = 8'(cfg.step_max);
+    trim_max   = 8'(cfg.trim_max);
+    pairs      = 4'(cfg.pairs);
     conv_r     = 8'(cfg.conv_r);
 
     cfg.period      = period;
@@ -451,7 +526,8 @@ module dtopt_harness
     cfg.flag        = pe_flag;
     cfg.win_done    = pe_win_done;
     cfg.win_flag    = pe_win_flag;
-    cfg.verdict_vld = pe_verdict_vld;
+    cfg.result      = pe_verdict_vld;
+    cfg.pair_done   = pe_pair_done;
     cfg.verdict     = int'(pe_verdict);
     cfg.group_flag  = pe_group_flag;
     prev_period     = period;
@@ -475,6 +551,18 @@ module dtopt_harness
     for (int i = 0; i < limit && verdicts_seen < target; i++) wait_periods(1);
     if (verdicts_seen < target) fail("verdicts did not arrive");
     wait_periods(2);
+  endtask
+
+  task automatic wait_results(int count, int limit = 40000);
+    int target = group_flags.size() + count;
+    for (int i = 0; i < limit && group_flags.size() < target; i++) @(posedge clk);
+    if (group_flags.size() < target) fail("group results did not arrive");
+  endtask
+
+  task automatic wait_groups(int count, int limit = 4000);
+    int target = group_codes.size() + count;
+    for (int i = 0; i < limit && group_codes.size() < target; i++) wait_periods(1);
+    if (group_codes.size() < target) fail($sformatf("only %0d of %0d groups", group_codes.size(), target));
   endtask
 
   // Wait until B of the running group is applied
@@ -537,6 +625,8 @@ module dtopt_harness
     cfg.settle     = 2;
     cfg.step_start = 16;
     cfg.step_max   = 64;
+    cfg.trim_max   = 64;
+    cfg.pairs      = 1;
     cfg.conv_r     = 3;
     cfg.backoff    = 8;
     for (int r = 0; r < 2; r++) begin
@@ -555,6 +645,7 @@ module dtopt_harness
     for (int e = 0; e < EDGES; e++) opt_point[e] = 60 + 5 * e;
     loss_margin = 0;
     noise_pct   = 0;
+    lead_max    = 3;
     flat_low    = 0;
     flat_high   = 0;
   endtask
@@ -581,6 +672,12 @@ module dtopt_harness
       "dtopt_skip":          test_skip();
       "dtopt_converge":      test_converge();
       "dtopt_freeze":        test_freeze();
+      "dtopt_pairs":         test_pairs();
+      "dtopt_rerun":         test_rerun();
+      "dtopt_drop":          test_drop();
+      "dtopt_trim_step":     test_trim_step();
+      "dtopt_pinned":        test_pinned();
+      "dtopt_shoot_other":   test_shoot_other();
       "dtopt_abort":         test_abort();
       "dtopt_shoot_group":   test_shoot_group();
       "dtopt_shoot_idle":    test_shoot_idle();

@@ -21,6 +21,8 @@ package dtopt_pkg;
     int       settle;
     int       step_start;
     int       step_max;
+    int       trim_max;
+    int       pairs;
     int       conv_r;
     int       backoff;
     bit       period;
@@ -47,9 +49,10 @@ package dtopt_pkg;
     bit       flag;
     bit       win_done;
     bit       win_flag;
-    bit       verdict_vld;
-    int       verdict;
+    bit       result;
     bit       group_flag;
+    bit       pair_done;
+    int       verdict;
   } inputs_t;
 
   typedef struct {
@@ -99,7 +102,12 @@ package dtopt_pkg;
     bit freeze;
     int decisions;
 
-    // Group in hand
+    // Decision and group in hand
+    bit open;
+    bit order;
+    bit first;
+    int pairs_done;
+    int start_timer;
     bit in_flight;
     bit accept_pend;
     int rail;
@@ -110,11 +118,14 @@ package dtopt_pkg;
     bit [11:0] in_b;
     int a[EDGES];
     int b[EDGES];
+    group_t step_in;
 
     // Expectations of the last boundary
     bit exp_start;
     int exp_code;
     int exp_step;
+    bit exp_order;
+    bit exp_first;
     bit exp_abort;
     bit [1:0] exp_fault;
     int skips;
@@ -154,6 +165,11 @@ package dtopt_pkg;
       decisions     = 0;
       in_flight     = 0;
       accept_pend   = 0;
+      open          = 0;
+      order         = 0;
+      first         = 1;
+      pairs_done    = 0;
+      start_timer   = 0;
       member        = 0;
       in_b          = 0;
       exp_start     = 0;
@@ -188,10 +204,16 @@ package dtopt_pkg;
       return x < y ? x : y;
     endfunction
 
+    function int step_limit(int g, inputs_t in);
+      if (g < EDGES) return in.trim_max == 0 ? 1 : in.trim_max;
+      return in.step_max == 0 ? 1 : in.step_max;
+    endfunction
+
     function group_t read_group(int g, inputs_t in);
       group_t grp = groups[g];
       if (grp.fresh) begin
         grp.step     = in.step_start == 0 ? 1 : in.step_start;
+        if (g < EDGES) grp.step = min2(grp.step, step_limit(g, in));
         grp.down     = 1;
         grp.early    = 1;
         grp.counting = 0;
@@ -267,7 +289,17 @@ package dtopt_pkg;
       hold &= ~ends;
       latched_after &= ~ends;
 
-      if (in.period) boundary(in, frozen);
+      // A start goes out 5 cycles after its boundary. OPT_EN low drops the
+      // decision in any cycle once its group has started, or between groups.
+      exp_abort = 0;
+      if (start_timer > 0) start_timer--;
+      if (in.period) begin
+        boundary(in, frozen);
+      end else if (open && !in.en && (!in_flight || start_timer == 0)) begin
+        exp_abort = in_flight;
+        in_flight = 0;
+        open      = 0;
+      end
 
       lat_short = next_lat_short;
       lat_dt    = next_lat_dt;
@@ -275,7 +307,7 @@ package dtopt_pkg;
       run_dt    = next_run_dt;
       for (int k = START_DELAY - 1; k > 0; k--) start_hist[k] = start_hist[k-1];
       start_hist[0] = in.start;
-      if (in.verdict_vld && in_flight) decide(in);
+      if (in.result && in_flight && start_timer == 0) group_end(in);
       if (in.irail_vld) for (int r = 0; r < rails; r++) band_sample(in, r);
       if (in.flag || (in.win_done && in.win_flag)) freeze = 1;
       else if (in.win_done) freeze = 0;
@@ -317,16 +349,17 @@ package dtopt_pkg;
       bit ready[2];
       bit band_load[2];
       bit [11:0] active_now = 0;
-      bit [11:0] sw_edges = 0;
       bit [11:0] opt_wr = 0;
       bit [11:0] learn_wr = 0;
       bit use_b = 0;
+      bit drop;
+      bit sw_hit = 0;
       bit was_idle = !in_flight;
+      bit was_open = open;
       int new_live[EDGES];
       int new_floor[EDGES];
 
       exp_start = 0;
-      exp_abort = 0;
       exp_fault = 0;
 
       // Events applied here start a hold on their phases
@@ -335,7 +368,6 @@ package dtopt_pkg;
       latched_after &= ~shoot_now;
       for (int e = 0; e < EDGES; e++) begin
         active_now[e]  = in.phase_on[e/2];
-        sw_edges[e]    = in.dt_wr[e/2];
       end
       for (int r = 0; r < 2; r++) begin
         regulate[r]  = r < rails && in.rail_state[r] == REGULATE;
@@ -344,27 +376,32 @@ package dtopt_pkg;
         band_load[r] = r < rails && pending[r] != band[r];
       end
 
-      // Optimizer moves
-      if (in_flight) begin
-        if (!in.en || shoot_now != 0 || band_load[rail] || !regulate[rail]) begin
-          opt_wr    = in_b;
-          in_b      = 0;
-          in_flight = 0;
-          exp_abort = 1;
-        end else if (in.apply_b && !frozen) begin
+      // Optimizer moves. A drop ends the decision whether or not one of its
+      // groups is running.
+      for (int e = 0; e < EDGES; e++) sw_hit |= member[e] && (in.dt_wr[e/2] || in.floor_wr[e/2]);
+      drop = open && (!in.en || shoot_now != 0 || band_load[rail] || !regulate[rail] || sw_hit);
+      if (drop) begin
+        opt_wr    = in_b;
+        in_b      = 0;
+        exp_abort = in_flight;
+        in_flight = 0;
+        open      = 0;
+      end else if (in_flight) begin
+        if (in.apply_b && !frozen) begin
           opt_wr = member;
           use_b  = 1;
-          in_b   = member & ~sw_edges;
+          in_b   = member;
         end else if (in.apply_a || frozen) begin
           opt_wr = in_b;
           in_b   = 0;
-        end else begin
-          in_b &= ~sw_edges;
         end
       end else if (accept_pend) begin
         opt_wr   = member;
         learn_wr = member;
         use_b    = 1;
+      end else begin
+        opt_wr = in_b;
+        in_b   = 0;
       end
       accept_pend = 0;
 
@@ -413,16 +450,17 @@ package dtopt_pkg;
       end
       active = active_now;
 
-      // Next group
-      if (was_idle && in.en && (ready[0] || ready[1]) && !frozen && !in.busy) attempt(in, ready);
+      // Next group: the next of the open decision, or a new decision
+      if (was_idle && open && in.en && ready[rail] && !frozen && !in.busy) next_group();
+      else if (was_idle && !was_open && in.en && (ready[0] || ready[1]) && !frozen && !in.busy)
+        attempt(in, ready);
     endfunction
 
     // -------------------------------------------------------------------------
-    // Pick the next group and its B setting
+    // Pick the group of a new decision
     // -------------------------------------------------------------------------
     function void attempt(inputs_t in, bit ready[2]);
       bit [11:0] mask;
-      bit moves = 0;
       group_t grp;
       rail = (rails > 1) ? (ready[turn] ? turn : 1 - turn) : 0;
       mask = active & rail_mask(rail);
@@ -443,42 +481,88 @@ package dtopt_pkg;
         member[edge_index] = 1;
         slot = edge_index;
       end
-      grp = read_group(slot, in);
+      step_in = read_group(slot, in);
+
+      // Clamped to A: skip and reverse, and converge when the other
+      // direction is clamped too
+      if (!set_ab()) begin
+        grp = step_in;
+        grp.conv    = grp.conv || held_both_ways();
+        grp.fresh   = 0;
+        grp.down    = !grp.down;
+        grp.moved   = 0;
+        groups[slot] = grp;
+        if (is_common && grp.conv && groups[slot^1].conv && !groups[slot^1].fresh) common[rail] = 0;
+        advance(rail);
+        skips++;
+        return;
+      end
+      open       = 1;
+      order      = 0;
+      first      = 1;
+      pairs_done = 0;
+      launch();
+    endfunction
+
+    function bit held_both_ways();
+      for (int e = 0; e < EDGES; e++)
+        if (member[e] && !(live[e] == DT_MAX && low_of(floor_v[e]) == DT_MAX)) return 0;
+      return 1;
+    endfunction
+
+    // A and B of a decision, from the live values at its start
+    function bit set_ab();
+      bit moves = 0;
       for (int e = 0; e < EDGES; e++) begin
         a[e] = live[e];
         b[e] = live[e];
         if (member[e]) begin
-          b[e] = grp.down ? live[e] - grp.step : live[e] + grp.step;
+          b[e] = step_in.down ? live[e] - step_in.step : live[e] + step_in.step;
           if (b[e] > DT_MAX) b[e] = DT_MAX;
           if (b[e] < low_of(floor_v[e])) b[e] = low_of(floor_v[e]);
           if (b[e] != a[e]) moves = 1;
         end
       end
-      if (!moves) begin
-        grp.fresh = 0;
-        grp.down  = !grp.down;
-        grp.moved = 0;
-        groups[slot] = grp;
-        advance(rail);
-        skips++;
-        return;
-      end
+      return moves;
+    endfunction
+
+    function void launch();
       exp_start = 1;
       exp_code  = code();
-      exp_step  = grp.step;
+      exp_step  = step_in.step;
+      exp_order = order;
+      exp_first = first;
+      first     = 0;
       in_flight = 1;
-      in_b      = 0;
+      start_timer = 5;
+    endfunction
+
+    // Later group of the open decision, on the same A and B
+    function void next_group();
+      launch();
     endfunction
 
     // -------------------------------------------------------------------------
-    // Verdict
+    // Group end and pooled verdict
     // -------------------------------------------------------------------------
-    function void decide(inputs_t in);
-      group_t grp;
-      int limit = in.step_max == 0 ? 1 : in.step_max;
+    function void group_end(inputs_t in);
       in_flight = 0;
       if (in.group_flag) return;
-      grp = read_group(slot, in);
+      if (in.pair_done) begin
+        pairs_done++;
+        if (in.verdict != 0 || pairs_done >= (in.pairs == 0 ? 1 : in.pairs)) begin
+          decide(in);
+          return;
+        end
+      end
+      order = !order;
+    endfunction
+
+    function void decide(inputs_t in);
+      group_t grp;
+      int limit = step_limit(slot, in);
+      open = 0;
+      grp  = step_in;
       if (decisions < 65535) decisions++;
       if (in.verdict == VERDICT_B) begin
         if (grp.moved) grp.step = min2(2 * grp.step, limit);

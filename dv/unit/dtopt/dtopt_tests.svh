@@ -92,7 +92,7 @@ endtask
 // Convergence from the power-on setting, common mode then trim
 // ---------------------------------------------------------------------------
 task automatic test_converge();
-  int limit = 6000;
+  int limit = 12000;
   cfg.conv_r = 2;
   enable_optimizer();
   while (limit > 0 && trim_settled != {RAILS{1'b1}}) begin
@@ -112,21 +112,25 @@ endtask
 // ---------------------------------------------------------------------------
 // Flagged windows hold A and block new groups
 // ---------------------------------------------------------------------------
+// A flag while B is live replaces B by A, and the flagged group is run again
+// in its own order within the same decision.
 task automatic test_freeze();
-  int decisions_before;
   script = '{1, 1, 1, 1, 1, 1};
+  single_rail();
   enable_optimizer();
   wait_starts(1);
   wait_apply_b();
   @(posedge clk);
   req_flag = 1;
-  decisions_before = int'(decisions);
-  wait_verdicts(1);
-  if (int'(decisions) != decisions_before) fail("flagged group made a decision");
+  wait_results(1);
+  if (int'(decisions) != 0 || !group_flags[0]) fail("flagged group made a decision");
+  wait_results(2);
+  wait_periods(2);
+  if (group_orders.size() < 3 || group_orders[1] != 0 || group_orders[2] != 1 || group_firsts[1])
+    fail($sformatf("groups after a flag: orders %p firsts %p", group_orders, group_firsts));
+  if (int'(decisions) != 1) fail($sformatf("%0d decisions after the rerun pair", decisions));
 
   // A flag while idle stops the next start until a clean window
-  wait_starts(1);
-  wait_verdicts(1);
   for (int i = 0; i < 4; i++) begin
     @(posedge clk);
     req_flag = 1;
@@ -134,6 +138,64 @@ task automatic test_freeze();
   end
   wait_starts(2);
   wait_verdicts(1);
+endtask
+
+// ---------------------------------------------------------------------------
+// Mirrored pairs, the first mark and the pair count
+// ---------------------------------------------------------------------------
+// PAIRS = 3. The first decision is inconclusive after three pairs, the second
+// ends on a passing test after its first pair and the third after its second.
+task automatic test_pairs();
+  bit want_orders[$] = '{0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1};
+  bit want_firsts[$] = '{1, 0, 0, 0, 0, 0, 1, 0, 1, 0, 0, 0};
+  cfg.pairs = 3;
+  script = '{0, 0, 0, 1, 0, 2};
+  single_rail();
+  enable_optimizer();
+  wait_groups(12);
+  wait_results(1);
+  wait_periods(2);
+  for (int i = 0; i < 12; i++) begin
+    if (group_orders[i] != want_orders[i] || group_firsts[i] != want_firsts[i])
+      fail($sformatf("group %0d order %0b first %0b, expected %0b %0b", i, group_orders[i],
+                     group_firsts[i], want_orders[i], want_firsts[i]));
+  end
+  if (int'(decisions) != 3) fail($sformatf("%0d decisions, expected 3", decisions));
+
+  // HL at 16 inconclusive doubles, LH accepts at 16, HL at 32 is A better
+  if (start_steps[0] != 16 || start_steps[1] != 16 || start_steps[2] != 32)
+    fail($sformatf("decision steps %0d %0d %0d", start_steps[0], start_steps[1], start_steps[2]));
+  if (start_codes[0] != 1 || start_codes[1] != 0 || start_codes[2] != 1)
+    fail($sformatf("decision groups %0d %0d %0d", start_codes[0], start_codes[1], start_codes[2]));
+  if (live_of(0) != DT_MAX - 16 || live_of(1) != DT_MAX)
+    fail($sformatf("edges after three decisions %0d %0d", live_of(0), live_of(1)));
+endtask
+
+// ---------------------------------------------------------------------------
+// A flagged group is run again and the decision keeps its clean groups
+// ---------------------------------------------------------------------------
+task automatic test_rerun();
+  bit want_orders[$] = '{0, 0, 1, 0, 1, 1, 0, 1, 0, 0, 1};
+  bit want_firsts[$] = '{1, 0, 0, 1, 0, 0, 1, 0, 0, 0, 0};
+  cfg.pairs   = 2;
+  flag_groups = '{1, 0, 0, 0, 1, 0, 0, 0, 1, 0, 0};
+  script      = '{1, 1, 0, 1};
+  single_rail();
+  enable_optimizer();
+  wait_groups(11);
+  wait_results(1);
+  wait_periods(2);
+  for (int i = 0; i < 11; i++) begin
+    if (group_orders[i] != want_orders[i] || group_firsts[i] != want_firsts[i])
+      fail($sformatf("group %0d order %0b first %0b, expected %0b %0b", i, group_orders[i],
+                     group_firsts[i], want_orders[i], want_firsts[i]));
+  end
+
+  // Every pooled test sees both clean groups of each pair so far
+  if (pool_at_verdict.size() < 4 || pool_at_verdict[0] != 2 || pool_at_verdict[1] != 2 ||
+      pool_at_verdict[2] != 2 || pool_at_verdict[3] != 4)
+    fail($sformatf("clean groups at each test %p, expected 2 2 2 4", pool_at_verdict));
+  if (int'(decisions) != 3) fail($sformatf("%0d decisions, expected 3", decisions));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -515,4 +577,159 @@ task automatic test_random();
     wait_periods($urandom_range(0, 6));
   end
   if (model.decisions == 0) fail("no decisions in random traffic");
+endtask
+
+// ---------------------------------------------------------------------------
+// Every way a decision is dropped
+// ---------------------------------------------------------------------------
+task automatic expect_aborts(int count, string what);
+  if (aborts_seen != count) fail($sformatf("%s: %0d aborts, expected %0d", what, aborts_seen, count));
+endtask
+
+task automatic test_drop();
+  int last;
+  cfg.pairs = 2;
+  for (int i = 0; i < 60; i++) script.push_back(0);
+  single_rail();
+
+  // OPT_EN cleared with B live
+  enable_optimizer();
+  wait_starts(1);
+  wait_apply_b();
+  @(posedge clk);
+  cfg.en = 0;
+  wait_periods(2);
+  expect_aborts(1, "OPT_EN cleared");
+
+  // Band change
+  enable_optimizer();
+  wait_starts(1);
+  wait_apply_b();
+  set_band(0, 1);
+  wait_periods(3);
+  expect_aborts(2, "band change");
+
+  // Shoot-through discard keeps the group state
+  wait_starts(1);
+  wait_apply_b();
+  shoot_at(2);
+  expect_aborts(3, "shoot-through");
+  last = start_codes.size();
+  wait_starts(1);
+  if (start_codes[last] != start_codes[last-1] || start_steps[last] != start_steps[last-1])
+    fail("shoot-through discard changed the group");
+
+  // DT_CMD and FLOOR writes to a phase of the group
+  wait_apply_b();
+  write_dt(3, 150, 150);
+  wait_periods(2);
+  expect_aborts(4, "DT_CMD write");
+  wait_starts(1);
+  wait_apply_b();
+  write_floor(0, 30, 30);
+  wait_periods(2);
+  expect_aborts(5, "FLOOR write");
+
+  // Rail leaving REGULATE
+  wait_starts(1);
+  wait_apply_b();
+  @(posedge clk);
+  cfg.rail_state[0] = 3;
+  wait_periods(2);
+  expect_aborts(6, "rail fault");
+  @(posedge clk);
+  cfg.rail_state[0] = REGULATE;
+
+  // Between two groups no group runs, so there is no abort
+  wait_starts(1);
+  wait_results(1);
+  last = group_codes.size();
+  shoot_at(1);
+  expect_aborts(6, "shoot-through between groups");
+  wait_groups(1);
+  if (!group_firsts[last]) fail("group after a drop between groups is not marked first");
+
+  // A write to a phase outside the group does not drop it
+  @(posedge clk);
+  cfg.phase_on = 6'h1F;
+  wait_results(2);
+  wait_starts(1);
+  wait_apply_b();
+  write_dt(5, 120, 120);
+  wait_periods(2);
+  expect_aborts(6, "write outside the group");
+endtask
+
+// ---------------------------------------------------------------------------
+// Trim groups step up to TRIM_MAX_STEP
+// ---------------------------------------------------------------------------
+// Common mode accepts twice and doubles to 32, then converges on two A-better
+// decisions. Every trim group then accepts three times at 6 ticks, the
+// smaller of START_STEP and TRIM_MAX_STEP, and never doubles past it.
+task automatic test_trim_step();
+  int edges = (RAILS > 1) ? 8 : EDGES;
+  int common_steps[$];
+  cfg.trim_max = 6;
+  cfg.conv_r   = 1;
+  script = '{1, 1, 1, 1, 2, 2};
+  for (int i = 0; i < 3 * edges; i++) script.push_back(1);
+  single_rail();
+  enable_optimizer();
+  wait_starts(6 + 3 * edges);
+  wait_verdicts(1);
+  for (int i = 0; i < start_codes.size(); i++) begin
+    if (!is_trim(start_codes[i])) common_steps.push_back(start_steps[i]);
+    else if (start_steps[i] != 6) fail($sformatf("trim step %0d on group %0d", start_steps[i], start_codes[i]));
+  end
+  if (common_steps.size() != 6 || common_steps[4] != 32 || common_steps[5] != 32)
+    fail($sformatf("common-mode steps %p, expected 16 16 16 16 32 32", common_steps));
+  for (int e = 0; e < edges; e++)
+    if (live_of(e) != DT_MAX - 32 - 18) fail($sformatf("trim edge %0d at %0d", e, live_of(e)));
+endtask
+
+// ---------------------------------------------------------------------------
+// Floors at 205 clamp every group both ways, which counts as converged
+// ---------------------------------------------------------------------------
+task automatic test_pinned();
+  int limit = 400;
+  for (int p = 0; p < PHASES; p++) write_floor(p, 205, 205);
+  wait_periods(2);
+  enable_optimizer();
+  while (limit > 0 && trim_settled != {RAILS{1'b1}}) begin
+    wait_periods(1);
+    limit--;
+  end
+  if (converged != {RAILS{1'b1}}) fail("rails with floors at 205 did not report converged");
+  if (trim_settled != {RAILS{1'b1}}) fail("trim with floors at 205 did not settle");
+  if (group_codes.size() != 0 || int'(decisions) != 0) fail("a group ran with every floor at 205");
+endtask
+
+// ---------------------------------------------------------------------------
+// Shoot-through from a cycle that ran A, and from the other rail
+// ---------------------------------------------------------------------------
+// The first group moves the HL edges of rail 0. Phase 1 flags from a cycle
+// of the A1 window and backs off both its edges. With two rails, phase 4 of
+// rail 1 flags while B of the rail 0 group is live and backs off both edges.
+task automatic test_shoot_other();
+  for (int p = 0; p < PHASES; p++) write_dt(p, 120, 100);
+  wait_periods(2);
+  script = '{1, 1, 1, 1};
+  enable_optimizer();
+  wait_starts(1);
+  shoot_next_cycle(1);
+  expect_edge(2, 128, 128, "LH of phase 1 after a flag in A1");
+  expect_edge(3, 108, 108, "HL of phase 1 after a flag in A1");
+  if (aborts_seen != 1) fail("flag in A1 did not discard the group");
+  if (RAILS > 1) begin
+    // The discard keeps the group and the turn, so rail 0 HL runs again
+    while (start_codes.size() < 2) @(posedge clk);
+    if (start_codes[1] != 1) fail($sformatf("group %0d, expected the rail 0 HL group", start_codes[1]));
+    wait_apply_b();
+    shoot_next_cycle(4);
+    expect_edge(8, 128, 128, "LH of phase 4 after a flag during a rail 0 group");
+    expect_edge(9, 108, 108, "HL of phase 4 after a flag during a rail 0 group");
+    if (aborts_seen != 2) fail("rail 1 flag did not discard the rail 0 group");
+  end
+  wait_starts(1);
+  wait_verdicts(1);
 endtask
