@@ -328,6 +328,15 @@ module bvr_dtopt_ctrl #(
   end
 
   // ===========================================================================
+  // Decision end and clamp skip
+  // ===========================================================================
+  // A decision holds its A and B, so a later group of it never finds B equal
+  // to A and a clamp skip only happens at a decision's first group.
+  wire              skip = (state_q == ST_CHECK) && !(|moving);
+  wire              decided = (state_q == ST_DECIDE);
+  wire              group_done = skip || decided;
+
+  // ===========================================================================
   // Decision arithmetic for the group in hand
   // ===========================================================================
   reg  [STEP_W-1:0] new_step;
@@ -375,11 +384,6 @@ module bvr_dtopt_ctrl #(
   // ===========================================================================
   // Sequencing
   // ===========================================================================
-  // A decision holds its A and B, so a later group of it never finds B equal
-  // to A and a clamp skip only happens at a decision's first group.
-  wire skip = (state_q == ST_CHECK) && !(|moving);
-  wire decided = (state_q == ST_DECIDE);
-  wire group_done = skip || decided;
   wire start_ok = enable_i && (|ready) && !frozen && !pe_busy_i;
   wire next_ok = enable_i && (RAILS > 1 ? ready[rail_q] : ready[0]) && !frozen && !pe_busy_i;
   wire [EDGES-1:0] sw_edges = {

@@ -488,6 +488,8 @@ module bvr_top #(
       .bvr_regs_opt_settle_i (bvr_regs_opt_settle),
       .bvr_regs_opt_step_i   (bvr_regs_opt_step),
       .bvr_regs_opt_step_max_i(bvr_regs_opt_step_max),
+      .bvr_regs_opt_trim_step_max_i(bvr_regs_opt_trim_step_max),
+      .bvr_regs_opt_pairs_i  (bvr_regs_opt_pairs),
       .bvr_regs_opt_conv_i   (bvr_regs_opt_conv),
       .bvr_regs_learn_sel_i  (bvr_regs_learn_sel),
       .bvr_pe_busy_i         (bvr_pe_busy),
@@ -497,8 +499,9 @@ module bvr_top #(
       .bvr_pe_win_done_i     (bvr_pe_win_done),
       .bvr_pe_win_flag_i     (bvr_pe_win_flag),
       .bvr_pe_verdict_vld_i  (bvr_pe_verdict_vld),
-      .bvr_pe_verdict_i      (bvr_pe_verdict),
       .bvr_pe_group_flag_i   (bvr_pe_group_flag),
+      .bvr_pe_pair_done_i    (bvr_pe_pair_done),
+      .bvr_pe_verdict_i      (bvr_pe_verdict),
       .bvr_opt_dt_lh_o       (bvr_opt_dt_lh),
       .bvr_opt_dt_hl_o       (bvr_opt_dt_hl),
       .bvr_opt_floor_lh_o    (bvr_opt_floor_lh),
@@ -506,6 +509,8 @@ module bvr_top #(
       .bvr_opt_band_o        (bvr_opt_band),
       .bvr_opt_shoot_fault_o (bvr_opt_shoot_fault),
       .bvr_opt_group_start_o (bvr_opt_group_start),
+      .bvr_opt_group_order_o (bvr_opt_group_order),
+      .bvr_opt_group_first_o (bvr_opt_group_first),
       .bvr_opt_group_abort_o (bvr_opt_group_abort),
       .bvr_opt_converged_o   (bvr_opt_converged),
       .bvr_opt_trim_settled_o (bvr_opt_trim_settled),
@@ -515,13 +520,8 @@ module bvr_top #(
       .bvr_opt_step_o        (bvr_opt_step)
   );
 
-  // Every group is started as a whole decision of one B-A-A-B group until the
-  // optimizer drives the order and the first mark itself.
-  assign bvr_opt_group_order = 1'b1;
-  assign bvr_opt_group_first = 1'b1;
-
-  wire unused_pool = ^{bvr_regs_opt_pairs, bvr_regs_opt_trim_step_max, bvr_pe_pair_done,
-                       bvr_pe_group_begin};
+  // Observation net for the checkers and the reference model only
+  wire unused_group_begin = bvr_pe_group_begin;
 
   // ---------------------------------------------------------------------------
   // Input power estimator
