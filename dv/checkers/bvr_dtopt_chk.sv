@@ -30,6 +30,7 @@ module bvr_dtopt_chk #(
     input logic        opt_use_b,
     input logic        opt_frozen,
     input logic        opt_decided,
+    input logic        bvr_pe_apply_b_i,
 
     // Shoot-through hold and the edges an event backs off
     input logic [ 5:0] shoot_hold_q,
@@ -144,14 +145,14 @@ module bvr_dtopt_chk #(
   // ---------------------------------------------------------------------------
   // No move before a decision ends
   // ---------------------------------------------------------------------------
-  // From its first group to its end a decision holds A on every edge. A drop
-  // between groups has no abort pulse, so only a start marked first opens a
-  // decision. A member
-  // edge may only switch between A and the one B the decision tests, and the
-  // boundary after a pooled "B better" may only move members to that B. A
-  // band load, a back-off or a software write on an edge takes it out of the
-  // check for that boundary, and its new value becomes A. The restore of an
-  // abort is a move to A.
+  // From its first group to its end a decision holds A on every edge. A
+  // member edge may only switch between A and the one B the decision tests,
+  // and to B only at a boundary where the estimator applies B. The boundary
+  // after a pooled "B better" may only move members to that B. A band load, a
+  // back-off or a software write takes an edge out of the check for that
+  // boundary and makes its new value A. The restore of an abort is a move to
+  // A. A drop between groups has no abort pulse, so only a start marked first
+  // opens a decision.
   logic [95:0] live_all;
   logic [95:0] live_q;
   logic [95:0] a_ref_q;
@@ -165,6 +166,7 @@ module bvr_dtopt_chk #(
   logic        accept_check_q;
   logic        pass_verdict_q;
   logic        boundary_q;
+  logic        apply_b_q;
   logic [11:0] move_ok;
 
   always_comb begin
@@ -197,8 +199,8 @@ module bvr_dtopt_chk #(
       if (exempt_q[e] || band_edges[e] || now_value == old_value) move_ok[e] = 1'b1;
       else if (accept_check_q) move_ok[e] = decision_edges_q[e] && b_seen_q[e] &&
           now_value == b_ref_q[e*8+:8];
-      else if (decision_open_q) move_ok[e] = decision_edges_q[e] &&
-          (now_value == a_ref_q[e*8+:8] || !b_seen_q[e] || now_value == b_ref_q[e*8+:8]);
+      else if (decision_open_q) move_ok[e] = decision_edges_q[e] && (now_value == a_ref_q[e*8+:8] ||
+          (apply_b_q && (!b_seen_q[e] || now_value == b_ref_q[e*8+:8])));
       else if (restore_due_q) move_ok[e] = decision_edges_q[e] && now_value == a_ref_q[e*8+:8];
       else move_ok[e] = 1'b0;
     end
@@ -218,10 +220,12 @@ module bvr_dtopt_chk #(
       accept_check_q   <= 1'b0;
       pass_verdict_q   <= 1'b0;
       boundary_q       <= 1'b0;
+      apply_b_q        <= 1'b0;
       band_q           <= '0;
     end else begin
       live_q     <= live_all;
       boundary_q <= bvr_dpwm_period_i;
+      apply_b_q  <= bvr_dpwm_period_i && bvr_pe_apply_b_i;
       band_q     <= bvr_opt_band_o;
 
       // Exemptions of one boundary, checked in the cycle after it
