@@ -14,7 +14,7 @@ module bvr_opt_chk (
     input logic        bvr_pe_verdict_vld,
     input logic [ 1:0] bvr_pe_verdict,
     input logic        sw_dt_write,
-    input logic        ref_decided,
+    input logic        ref_group_end,
     input logic        ref_flagged
 );
 
@@ -79,7 +79,7 @@ module bvr_opt_chk (
       end
       if (bvr_pe_verdict_vld) accept_due_q <= 1'b1;
 
-      if (ref_decided && ref_flagged) hold_q <= 1'b1;
+      if (ref_group_end && ref_flagged) hold_q <= 1'b1;
       else if (period_q) hold_q <= 1'b0;
     end
   end
@@ -92,11 +92,11 @@ module bvr_opt_chk (
   else $error("bvr_opt_chk: edges %03h moved in one decision", union_q | moved);
 
   // ---------------------------------------------------------------------------
-  // No decision after a flagged window
+  // No verdict from a flagged group
   // ---------------------------------------------------------------------------
   a_flagged_inconclusive :
   assert property (@(posedge clk) disable iff (!rst_n || !enable)
-      ref_decided && ref_flagged |-> verdict_q == 2'd0)
+      ref_group_end && ref_flagged |-> verdict_q == 2'd0)
   else $error("bvr_opt_chk: verdict %0d on a flagged group", verdict_q);
 
   a_no_move_after_flag :

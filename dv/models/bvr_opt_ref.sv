@@ -22,6 +22,10 @@ module bvr_opt_ref #(
     input logic [         29:0] bvr_fine_ls_o,
     input logic [    RAILS-1:0] bvr_err_vld_i,
     input logic [  RAILS*8-1:0] bvr_err_data_i,
+    input logic [ RAILS*10-1:0] bvr_vset_code_o,
+    input logic [          5:0] bvr_iph_req_o,
+    input logic [          5:0] bvr_iph_vld_i,
+    input logic [         59:0] bvr_iph_data_i,
     input logic                 bvr_vin_req_o,
     input logic                 bvr_vin_vld_i,
     input logic [         11:0] bvr_vin_data_i,
@@ -59,10 +63,11 @@ module bvr_opt_ref #(
   // ---------------------------------------------------------------------------
   localparam int     Phases       = 6;
   localparam int     Edges        = 12;
+  localparam int     Channels     = 10;
   localparam longint Ring         = 8192;
   localparam int     DtMax        = 205;
   localparam int     HardFloor    = 10;
-  localparam longint VerdictDelay = 43;
+  localparam longint VerdictDelay = 72;
   localparam longint CloseLag     = 100;
   localparam longint ReadbackWait = 4000;
   localparam longint StatusLag    = 320;
@@ -70,18 +75,28 @@ module bvr_opt_ref #(
   localparam logic [11:0] LhEdges = 12'b0101_0101_0101;
   localparam logic [11:0] HlEdges = 12'b1010_1010_1010;
 
-  // The flag qualification of the shoot-through inputs (two synchronizer
-  // flops and two consecutive samples) is taken as 3 cycles after the port
-  // rises, which decides the boundary of a back-off near the period end.
-  localparam longint ShootQualify = 3;
+  // A qualified shoot-through event follows the first clock in which the
+  // flag is high at the port by two synchronizer and two qualification
+  // cycles.
+  localparam longint ShootQualify = 4;
+
+  // Events this close to a group's first or last boundary may fall on either
+  // side of it in the design's pipeline, so the flag read back decides.
+  localparam longint EdgeSlack = 8;
+
 
   localparam int VerdictNone = 0;
   localparam int VerdictB    = 1;
   localparam int VerdictA    = 2;
 
-  // Group codes: 0 and 1 are the common LH and HL groups, 2 + e is edge e
-  localparam int GroupLh = 0;
-  localparam int GroupHl = 1;
+  localparam int OrderAbba = 0;
+  localparam int OrderBaab = 1;
+
+  // Group codes per rail: 0 and 1 are the common LH and HL groups, 2 + e is
+  // edge e
+  localparam int GroupLh    = 0;
+  localparam int GroupHl    = 1;
+  localparam int GroupCodes = Edges + 2;
 
   typedef struct {
     int step;
@@ -103,27 +118,41 @@ module bvr_opt_ref #(
   int     verdict_mismatch_cnt;
   int     decision_cnt;
   int     verdict_cnt;
+  int     group_cnt;
   int     flagged_cnt;
   int     undetected_flag_cnt;
+  int     load_flag_cnt;
+  int     certain_flag_cnt;
   int     no_readback_cnt;
   int     skip_cnt;
+  int     clamped_cnt;
   int     abort_cnt;
+  int     drop_cnt;
   int     backoff_cnt;
   int     trim_adopt_cnt;
+  int     rail_adopt_cnt;
+  int     lead_checked;
   int     edges_checked;
+  int     pair_cnt;
+  int     inconclusive_cnt;
   bit     busy;
   bit     converged;
   bit     trim_settled;
-  bit     in_trim;
+  bit     conv_rail   [2];
+  bit     settled_rail[2];
+  bit     in_trim     [2];
   int     status_checked;
+  int     settled_checked;
   int     converged_decision;
   longint converged_cycle;
+  int     rail_decisions[2];
 
   // Group decided, for the bound checker
-  bit        chk_decided;
+  bit        chk_group_end;
   bit        chk_flagged;
   bit        chk_sw_write;
   bit        ref_decided;
+  bit        ref_group_end;
   bit        ref_flagged;
   bit [11:0] ref_members;
 
@@ -137,6 +166,8 @@ module bvr_opt_ref #(
   // ---------------------------------------------------------------------------
   logic [31:0] opt_ctrl_shadow;
   logic [31:0] opt_ctrl_live;
+  logic [31:0] opt_settle_shadow;
+  logic [31:0] opt_settle_live;
   logic [31:0] pe_cfg_shadow;
   logic [31:0] pe_cfg_live;
   logic [31:0] var_init_shadow;
@@ -144,12 +175,16 @@ module bvr_opt_ref #(
   logic [31:0] pe_limits_live;
   logic [31:0] dt_cfg_shadow;
   logic [31:0] dt_cfg_live;
-  logic [31:0] band_shadow;
-  logic [31:0] band_live;
-  logic [31:0] fe_range_shadow[2];
-  logic [31:0] fe_range_live  [2];
-  logic [31:0] fe_cfg_shadow  [2];
-  logic [31:0] fe_cfg_live    [2];
+  logic [31:0] band_shadow [2];
+  logic [31:0] band_live   [2];
+  logic [31:0] fe_range_shadow[Channels];
+  logic [31:0] fe_range_live  [Channels];
+  logic [31:0] fe_chan_shadow [Channels];
+  logic [31:0] fe_chan_live   [Channels];
+  logic [31:0] dt_cmd_shadow  [Phases];
+  logic [31:0] floor_shadow   [Phases];
+  bit          dt_cmd_pend    [Phases];
+  bit          floor_pend     [Phases];
   bit          var_reload;
   bit          sw_dt_write;
   bit          sw_write_seen;
@@ -170,37 +205,82 @@ module bvr_opt_ref #(
     return longint'(pe_cfg_live[15:8]);
   endfunction
 
+  function automatic longint slot_periods();
+    return window_periods() + settle_periods();
+  endfunction
+
+  function automatic int conv_runs();
+    return int'(opt_ctrl_live[15:8]);
+  endfunction
+
+  function automatic int start_step();
+    return (opt_ctrl_live[23:16] == 0) ? 1 : int'(opt_ctrl_live[23:16]);
+  endfunction
+
+  function automatic int max_step(input int code);
+    int limit;
+    limit = (opt_ctrl_live[31:24] == 0) ? 1 : int'(opt_ctrl_live[31:24]);
+    if (code >= 2) limit = trim_max_step();
+    return limit;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fields added with pooled decisions
+  // ---------------------------------------------------------------------------
+  function automatic int trim_max_step();
+    return 16;
+  endfunction
+
+  function automatic int pair_limit();
+    return 2;
+  endfunction
+
+  function automatic longint contrast_limit();
+    return 64'sd1 << 40;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Per-period records, indexed by period modulo Ring
   // ---------------------------------------------------------------------------
-  longint period_idx;
-  longint boundary_at[Ring];
-  longint product_sum[Ring];
-  int     reject_cnt [Ring];
-  bit     flagged    [Ring];
-  int     seen_dt    [Edges][Ring];
-  bit [11:0] b_short [Ring];
-  int     ran_dt     [Edges][Ring];
+  longint    period_idx;
+  longint    boundary_at[Ring];
+  longint    product_sum[Ring];
+  int        reject_cnt [Ring];
+  longint    event_first[Ring];
+  longint    event_last [Ring];
+  bit [1:0]  regulating [Ring];
+  longint    irail      [2][Ring];
+  int        vset_at    [2][Ring];
+  int        seen_dt    [Edges][Ring];
+  int        a_dt       [Edges][Ring];
 
   function automatic int slot(input longint n);
     return int'(n % Ring);
   endfunction
 
-  function automatic void flag_period(input longint n);
-    if (n >= 0) flagged[slot(n)] = 1'b1;
+  // Flag events are kept as the first and last cycle with one in each period
+  function automatic void flag_event(input string what);
+    int s;
+    if (period_idx < 0) return;
+    s = slot(period_idx);
+    if (event_first[s] < 0) event_first[s] = cycle_q;
+    event_last[s] = cycle_q;
+    if (trace) $display("[%0d] bvr_opt_ref: flag source %s in period %0d", cycle_q, what, period_idx);
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Input V and I front end
+  // Front end of the input V and I and phase-current channels
   // ---------------------------------------------------------------------------
-  bit     fe_open    [2];
-  longint fe_req_at  [2];
-  int     fe_last_raw[2];
-  int     fe_run     [2];
-  int     fe_hist    [2][3];
-  int     fe_accepted[2];
-  int     fe_out     [2];
-  int     fe_queue   [2][$];
+  bit     fe_open    [Channels];
+  longint fe_req_at  [Channels];
+  int     fe_last_raw[Channels];
+  int     fe_run     [Channels];
+  int     fe_hist    [Channels][3];
+  int     fe_accepted[Channels];
+  int     fe_out     [Channels];
+  int     fe_queue   [Channels][$];
+  bit     fe_tag     [Channels][$];
+  int     mid_sample [Phases];
 
   function automatic int median3(input int a, input int b, input int c);
     if ((a <= b && b <= c) || (c <= b && b <= a)) return b;
@@ -208,9 +288,28 @@ module bvr_opt_ref #(
     return c;
   endfunction
 
+  function automatic int signed_field(input logic [31:0] word, input int lsb, input int width);
+    int value;
+    value = int'((word >> lsb) & ((32'd1 << width) - 1));
+    if (value >= (1 << (width - 1))) value -= (1 << width);
+    return value;
+  endfunction
+
+  // One output sample per request, in request order
+  function automatic void fe_emit(input int c, input int value);
+    bit mid;
+    mid = 1'b0;
+    if (fe_tag[c].size() > 0) mid = fe_tag[c].pop_front();
+    if (c >= BVR_FE_CH_VIN) begin
+      fe_queue[c].push_back(value);
+    end else if (mid) begin
+      mid_sample[c-BVR_FE_CH_IPH] = value;
+    end
+  endfunction
+
   function automatic void fe_reject(input int c);
-    reject_cnt[slot(period_idx)]++;
-    fe_queue[c].push_back(fe_out[c]);
+    if (c >= BVR_FE_CH_VIN && period_idx >= 0) reject_cnt[slot(period_idx)]++;
+    fe_emit(c, fe_out[c]);
   endfunction
 
   function automatic void fe_sample(input int c, input int code);
@@ -219,9 +318,14 @@ module bvr_opt_ref #(
     int high;
     bit stuck;
 
-    stuck_limit = int'(fe_cfg_live[c][15:8]);
-    low         = int'(fe_range_live[c][11:0]);
-    high        = int'(fe_range_live[c][27:16]);
+    stuck_limit = int'(fe_chan_live[c][15:8]);
+    if (c >= BVR_FE_CH_VIN) begin
+      low  = int'(fe_range_live[c][11:0]);
+      high = int'(fe_range_live[c][27:16]);
+    end else begin
+      low  = signed_field(fe_range_live[c], 0, 10);
+      high = signed_field(fe_range_live[c], 16, 10);
+    end
 
     if (code == fe_last_raw[c]) fe_run[c] = (fe_run[c] < 255) ? fe_run[c] + 1 : 255;
     else fe_run[c] = 1;
@@ -237,15 +341,16 @@ module bvr_opt_ref #(
     fe_hist[c][1] = fe_hist[c][0];
     fe_hist[c][0] = code;
     if (fe_accepted[c] < 3) fe_accepted[c]++;
-    if (fe_cfg_live[c][0] && fe_accepted[c] >= 3)
+    if (fe_chan_live[c][0] && fe_accepted[c] >= 3)
       fe_out[c] = median3(fe_hist[c][0], fe_hist[c][1], fe_hist[c][2]);
     else fe_out[c] = code;
-    fe_queue[c].push_back(fe_out[c]);
+    fe_emit(c, fe_out[c]);
   endfunction
 
-  function automatic void fe_cycle(input int c, input bit req, input bit vld, input int code);
+  function automatic void fe_cycle(input int c, input bit req, input bit vld, input int code,
+                                   input bit mid);
     longint stale;
-    stale = longint'(fe_cfg_live[c][23:16]);
+    stale = longint'(fe_chan_live[c][23:16]);
     if (stale == 0) stale = 1;
     if (vld && fe_open[c] && cycle_q > fe_req_at[c]) begin
       fe_open[c] = 1'b0;
@@ -258,32 +363,55 @@ module bvr_opt_ref #(
       if (fe_open[c]) fe_reject(c);
       fe_open[c]   = 1'b1;
       fe_req_at[c] = cycle_q;
+      fe_tag[c].push_back(mid);
+    end
+  endfunction
+
+  function automatic int rail_of(input int p);
+    return (RAILS == 2 && p >= 4) ? 1 : 0;
+  endfunction
+
+  function automatic bit [11:0] rail_mask(input int r);
+    bit [11:0] mask;
+    mask = '0;
+    for (int p = 0; p < Phases; p++) if (rail_of(p) == r) mask[2*p+:2] = 2'b11;
+    return mask;
+  endfunction
+
+  // Rail current of the switching phases, from the latest mid-pulse samples
+  function automatic void take_irail();
+    longint sum;
+    for (int r = 0; r < RAILS; r++) begin
+      sum = 0;
+      for (int p = 0; p < Phases; p++)
+        if (rail_of(p) == r && bvr_seq_phase_on[p]) sum += longint'(mid_sample[p]);
+      irail[r][slot(period_idx)] = sum;
     end
   endfunction
 
   // ---------------------------------------------------------------------------
   // Gate edges
   // ---------------------------------------------------------------------------
-  longint   cycle_q;
+  longint     cycle_q;
   logic [5:0] hs_q;
   logic [5:0] ls_q;
-  longint   ls_off_at   [Phases];
-  longint   hs_off_at   [Phases];
-  longint   latch_period[Phases];
-  longint   cycle_period[Phases];
-  longint   latch_at    [Phases];
-  longint   latch_set   [Phases];
+  longint     ls_off_at   [Phases];
+  longint     hs_off_at   [Phases];
+  longint     cycle_period[Phases];
+  longint     latch_at    [Phases];
+  longint     latch_set   [Phases];
 
   typedef struct {
     longint at;
     longint latch_at;
     longint setting;
-    longint period;
   } start_t;
 
   localparam int StartDepth = 32;
-  start_t   starts      [Phases][$];
+  start_t starts[Phases][$];
 
+  // A cycle is filed under the period whose values it latched, so a latch in
+  // the boundary cycle belongs to the period before.
   function automatic void gate_cycle();
     longint tick_hs;
     longint tick_ls;
@@ -292,8 +420,8 @@ module bvr_opt_ref #(
       tick_ls = 32 * cycle_q + longint'(bvr_fine_ls_o[p*5+:5]);
       if (ls_q[p] && !bvr_gate_ls_o[p]) begin
         ls_off_at[p]    = tick_ls;
-        cycle_period[p] = latch_period[p];
-        starts[p].push_back('{cycle_q, latch_at[p], latch_set[p], latch_period[p]});
+        cycle_period[p] = latch_set[p];
+        starts[p].push_back('{cycle_q, latch_at[p], latch_set[p]});
         if (starts[p].size() > StartDepth) void'(starts[p].pop_front());
       end
       if (hs_q[p] && !bvr_gate_hs_o[p]) hs_off_at[p] = tick_hs;
@@ -307,45 +435,10 @@ module bvr_opt_ref #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Optimizer state
+  // Dead-time store
   // ---------------------------------------------------------------------------
-  int       live    [Edges];
-  int       floor_v [Edges];
-  group_t   groups  [Edges + 2];
-  bit       next_hl;
-  int       trim_next;
-  bit       retry_open;
-
-  // Group in hand: code, members and settings
-  int        cur_code;
-  bit [11:0] cur_members;
-  int        set_a[Edges];
-  int        set_b[Edges];
-  longint    after_period;
-  int        after_value[Edges];
-  longint    b_from;
-  bit        aborted;
-
-  // Estimator variance
-  longint    variance;
-
-  function automatic string edge_name(input int e);
-    return $sformatf("%s%0d", (e % 2 != 0) ? "HL" : "LH", e / 2);
-  endfunction
-
-  function automatic string group_name(input int code);
-    if (code == GroupLh) return "common LH";
-    if (code == GroupHl) return "common HL";
-    return $sformatf("trim %s", edge_name(code - 2));
-  endfunction
-
-  function automatic bit [11:0] switching_edges();
-    bit [11:0] mask;
-    mask = '0;
-    for (int p = 0; p < Phases; p++)
-      if (bvr_seq_phase_on[p] && (RAILS == 1 || p < 4)) mask[2*p+:2] = 2'b11;
-    return mask;
-  endfunction
+  int live   [Edges];
+  int floor_v[Edges];
 
   function automatic int low_of(input int e);
     return (floor_v[e] > HardFloor) ? floor_v[e] : HardFloor;
@@ -357,88 +450,225 @@ module bvr_opt_ref #(
     return (v < low_of(e)) ? low_of(e) : v;
   endfunction
 
-  function automatic void fresh_group(input int g);
-    groups[g].step           = (opt_ctrl_live[23:16] == 0) ? 1 : int'(opt_ctrl_live[23:16]);
-    groups[g].shorter        = 1'b1;
-    groups[g].settled        = 1'b0;
-    groups[g].counting       = 1'b0;
-    groups[g].run            = 0;
-    groups[g].conv           = 1'b0;
-    groups[g].accepted       = 1'b0;
-    groups[g].accept_shorter = 1'b0;
+  function automatic int sat205(input int value);
+    return (value > DtMax) ? DtMax : value;
   endfunction
 
-  function automatic void restart_groups();
-    for (int g = 0; g < Edges + 2; g++) fresh_group(g);
-    in_trim      = 1'b0;
-    next_hl      = 1'b1;
-    trim_next    = 0;
-    converged    = 1'b0;
-    trim_settled = 1'b0;
-    retry_open   = 1'b0;
+  // Software loads at a boundary, after any optimizer move: DT_CMD, then the
+  // floor write, then the clamp to the new floor
+  function automatic bit [11:0] store_writes();
+    bit [11:0] loaded;
+    loaded = '0;
+    for (int p = 0; p < Phases; p++) begin
+      if (dt_cmd_pend[p]) begin
+        live[2*p]          = int'(dt_cmd_shadow[p][7:0]);
+        live[2*p+1]        = int'(dt_cmd_shadow[p][15:8]);
+        loaded[2*p+:2]     = 2'b11;
+      end
+      if (floor_pend[p]) begin
+        floor_v[2*p]   = sat205(int'(floor_shadow[p][7:0]));
+        floor_v[2*p+1] = sat205(int'(floor_shadow[p][15:8]));
+      end
+      dt_cmd_pend[p] = 1'b0;
+      floor_pend[p]  = 1'b0;
+    end
+    for (int e = 0; e < Edges; e++) live[e] = clamp_edge(e, live[e]);
+    return loaded;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Optimizer state
+  // ---------------------------------------------------------------------------
+  group_t    groups   [2][GroupCodes];
+  bit        next_hl  [2];
+  int        trim_next[2];
+  bit        retry_open;
+  int        serve_rail;
+  longint    regulating_for[2];
+
+  // Decision in hand: rail, group, settings and the pooled evidence
+  int        cur_rail;
+  int        cur_code;
+  bit [11:0] cur_members;
+  int        set_a[Edges];
+  int        set_b[Edges];
+  int        cur_order;
+  int        cur_pair;
+  longint    pooled_sum;
+  int        pooled_n;
+  bit        have_group;
+
+  longint    after_period;
+  int        after_value[Edges];
+  longint    b_from;
+  bit        aborted;
+  longint    last_end;
+
+  // Estimator variance
+  longint    variance;
+
+  function automatic string edge_name(input int e);
+    return $sformatf("%s%0d", (e % 2 != 0) ? "HL" : "LH", e / 2);
+  endfunction
+
+  function automatic string group_name(input int code);
+    string name;
+    if (code == GroupLh) name = "common LH";
+    else if (code == GroupHl) name = "common HL";
+    else name = $sformatf("trim %s", edge_name(code - 2));
+    if (RAILS == 2) name = $sformatf("rail %0d %s", cur_rail, name);
+    return name;
+  endfunction
+
+  function automatic bit [11:0] switching_edges(input int r);
+    bit [11:0] mask;
+    mask = '0;
+    for (int p = 0; p < Phases; p++)
+      if (bvr_seq_phase_on[p] && rail_of(p) == r) mask[2*p+:2] = 2'b11;
+    return mask;
+  endfunction
+
+  function automatic void fresh_group(input int r, input int g);
+    groups[r][g].step           = start_step();
+    groups[r][g].shorter        = 1'b1;
+    groups[r][g].settled        = 1'b0;
+    groups[r][g].counting       = 1'b0;
+    groups[r][g].run            = 0;
+    groups[r][g].conv           = 1'b0;
+    groups[r][g].accepted       = 1'b0;
+    groups[r][g].accept_shorter = 1'b0;
+  endfunction
+
+  function automatic void restart_rail(input int r);
+    for (int g = 0; g < GroupCodes; g++) fresh_group(r, g);
+    in_trim[r]      = 1'b0;
+    next_hl[r]      = 1'b1;
+    trim_next[r]    = 0;
+    conv_rail[r]    = 1'b0;
+    settled_rail[r] = 1'b0;
+    if (r == 0) begin
+      converged    = 1'b0;
+      trim_settled = 1'b0;
+    end
+  endfunction
+
+  function automatic void drop_decision();
+    cur_order  = OrderAbba;
+    cur_pair   = 0;
+    pooled_sum = 0;
+    pooled_n   = 0;
   endfunction
 
   // Members and B setting of a group code from the live values
-  function automatic bit build_group(input int code);
+  function automatic bit [11:0] members_of(input int r, input int code);
     bit [11:0] active;
-    bit        moves;
+    bit [11:0] members;
+    active  = switching_edges(r);
+    members = '0;
+    if (code == GroupLh) members = active & LhEdges;
+    else if (code == GroupHl) members = active & HlEdges;
+    else members[code-2] = 1'b1;
+    return members;
+  endfunction
+
+  function automatic bit moves_to(input int r, input int code, input bit shorter);
+    bit [11:0] members;
     int        step;
-    active      = switching_edges();
+    members = members_of(r, code);
+    step    = groups[r][code].step;
+    for (int e = 0; e < Edges; e++)
+      if (members[e] && clamp_edge(e, shorter ? live[e] - step : live[e] + step) != live[e])
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit build_group(input int r, input int code);
+    bit moves;
+    int step;
+    cur_rail    = r;
     cur_code    = code;
-    cur_members = '0;
-    if (code == GroupLh) cur_members = active & LhEdges;
-    else if (code == GroupHl) cur_members = active & HlEdges;
-    else cur_members[code-2] = 1'b1;
-    step  = groups[code].step;
-    moves = 1'b0;
+    cur_members = members_of(r, code);
+    step        = groups[r][code].step;
+    moves       = 1'b0;
     for (int e = 0; e < Edges; e++) begin
       set_a[e] = live[e];
       set_b[e] = live[e];
       if (cur_members[e]) begin
-        set_b[e] = clamp_edge(e, groups[code].shorter ? live[e] - step : live[e] + step);
+        set_b[e] = clamp_edge(e, groups[r][code].shorter ? live[e] - step : live[e] + step);
         if (set_b[e] != set_a[e]) moves = 1'b1;
       end
     end
     return moves;
   endfunction
 
-  function automatic int next_trim_code();
+  function automatic int next_trim_code(input int r);
     bit [11:0] active;
-    active = switching_edges();
+    active = switching_edges(r);
     for (int k = 0; k < Edges; k++)
-      if (active[(trim_next+k)%Edges]) return 2 + (trim_next + k) % Edges;
+      if (active[(trim_next[r]+k)%Edges]) return 2 + (trim_next[r] + k) % Edges;
     return 2;
   endfunction
 
-  function automatic void advance_from(input int code);
-    if (code < 2) next_hl = (code == GroupLh);
-    else trim_next = (code - 2 + 1) % Edges;
+  function automatic void advance_from(input int r, input int code);
+    if (code < 2) next_hl[r] = (code == GroupLh);
+    else trim_next[r] = (code - 2 + 1) % Edges;
   endfunction
 
-  // Next group in turn, skipping groups whose clamp leaves B equal to A
+  function automatic bit eligible(input int r);
+    return regulating_for[r] >= longint'(opt_settle_live[15:0]);
+  endfunction
+
+  // Next group in turn, skipping groups whose clamp leaves B equal to A. A
+  // group clamped both ways is converged.
   function automatic void choose_group();
     int code;
-    for (int tries = 0; tries < 2 * Edges + 4; tries++) begin
-      code = in_trim ? next_trim_code() : (next_hl ? GroupHl : GroupLh);
-      if (build_group(code)) return;
-      groups[code].shorter = !groups[code].shorter;
-      skip_cnt++;
-      if (trace) $display("[%0d] bvr_opt_ref: %s skipped", cycle_q, group_name(code));
-      advance_from(code);
+    int r;
+    r = cur_rail;
+    if (RAILS == 2) begin
+      r = serve_rail;
+      if (!eligible(r) && eligible(1 - r)) r = 1 - r;
     end
+    for (int tries = 0; tries < 2 * Edges + 4; tries++) begin
+      code = in_trim[r] ? next_trim_code(r) : (next_hl[r] ? GroupHl : GroupLh);
+      if (build_group(r, code)) return;
+      if (!moves_to(r, code, !groups[r][code].shorter)) begin
+        if (!groups[r][code].conv) clamped_cnt++;
+        groups[r][code].conv = 1'b1;
+        if (trace) $display("[%0d] bvr_opt_ref: %s clamped both ways", cycle_q, group_name(code));
+        check_common(r);
+      end else begin
+        groups[r][code].shorter = !groups[r][code].shorter;
+        skip_cnt++;
+        if (trace) $display("[%0d] bvr_opt_ref: %s skipped", cycle_q, group_name(code));
+      end
+      advance_from(r, code);
+    end
+  endfunction
+
+  function automatic void check_common(input int r);
+    if (!in_trim[r] && groups[r][GroupLh].conv && groups[r][GroupHl].conv) begin
+      in_trim[r]   = 1'b1;
+      trim_next[r] = 0;
+      for (int e = 0; e < Edges; e++) fresh_group(r, 2 + e);
+    end
+    update_converged(r);
   endfunction
 
   // Converged holds from the move to trim until the group state is reset
-  function automatic void update_converged();
+  function automatic void update_converged(input int r);
     bit [11:0] active;
-    active       = switching_edges();
-    trim_settled = in_trim && active != '0;
-    for (int e = 0; e < Edges; e++) if (active[e] && !groups[2+e].conv) trim_settled = 1'b0;
-    if (in_trim && !converged) begin
+    active          = switching_edges(r);
+    settled_rail[r] = in_trim[r] && active != '0;
+    for (int e = 0; e < Edges; e++) if (active[e] && !groups[r][2+e].conv) settled_rail[r] = 1'b0;
+    if (r == 0 && in_trim[r] && !conv_rail[r]) begin
       converged_decision = decision_cnt;
       converged_cycle    = cycle_q;
     end
-    converged = in_trim;
+    conv_rail[r] = in_trim[r];
+    if (r == 0) begin
+      converged    = conv_rail[0];
+      trim_settled = settled_rail[0];
+    end
   endfunction
 
   // The status register may trail a decision by a few cycles, so a read is
@@ -451,12 +681,16 @@ module bvr_opt_ref #(
     if (!(bvr_psel_i && bvr_penable_i && bvr_pready_o && !bvr_pwrite_i && !bvr_pslverr_o)) return;
     if (bvr_paddr_i != BVR_REG_OPT_STATUS || !status_steady()) return;
     status_checked++;
-    if (bvr_prdata_o[BVR_OPT_CONVERGED_LSB] != converged)
-      mismatch($sformatf("OPT_STATUS CONVERGED %0d, expected %0d after %0d decisions",
-                         bvr_prdata_o[BVR_OPT_CONVERGED_LSB], converged, decision_cnt));
-    if (bvr_prdata_o[BVR_OPT_TRIM_SETTLED_LSB] != trim_settled)
-      mismatch($sformatf("OPT_STATUS TRIM_SETTLED %0d, expected %0d after %0d decisions",
-                         bvr_prdata_o[BVR_OPT_TRIM_SETTLED_LSB], trim_settled, decision_cnt));
+    for (int r = 0; r < RAILS; r++) begin
+      if (bvr_prdata_o[BVR_OPT_CONVERGED_LSB+r] != conv_rail[r])
+        mismatch($sformatf("OPT_STATUS CONVERGED of rail %0d %0d, expected %0d after %0d decisions",
+                           r, bvr_prdata_o[BVR_OPT_CONVERGED_LSB+r], conv_rail[r], decision_cnt));
+      if (bvr_prdata_o[BVR_OPT_TRIM_SETTLED_LSB+r] != settled_rail[r])
+        mismatch($sformatf("OPT_STATUS TRIM_SETTLED of rail %0d %0d, expected %0d after %0d decisions",
+                           r, bvr_prdata_o[BVR_OPT_TRIM_SETTLED_LSB+r], settled_rail[r],
+                           decision_cnt));
+      if (settled_rail[r]) settled_checked++;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -468,57 +702,85 @@ module bvr_opt_ref #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Verdict rules
+  // Step rules, once per decision
   // ---------------------------------------------------------------------------
   // A reversal clears the last accept, so an accept after reversals keeps its
-  // step. The rules leave this case open, and this is the design's choice as
-  // seen at the gates.
-  function automatic void reversal(input int code);
-    groups[code].accepted = 1'b0;
-    groups[code].shorter  = !groups[code].shorter;
-    groups[code].step    = (groups[code].step > 1) ? groups[code].step / 2 : 1;
-    groups[code].settled = 1'b1;
-    if (groups[code].counting) groups[code].run = groups[code].run + 1;
-    else groups[code].run = 1;
-    groups[code].counting = 1'b1;
+  // step.
+  function automatic void reversal(input int r, input int code);
+    groups[r][code].accepted = 1'b0;
+    groups[r][code].shorter  = !groups[r][code].shorter;
+    groups[r][code].step     = (groups[r][code].step > 1) ? groups[r][code].step / 2 : 1;
+    groups[r][code].settled  = 1'b1;
+    if (groups[r][code].counting) groups[r][code].run = groups[r][code].run + 1;
+    else groups[r][code].run = 1;
+    groups[r][code].counting = 1'b1;
   endfunction
 
-  function automatic void decide(input int code, input int verdict);
+  function automatic void decide(input int r, input int code, input int verdict);
     int limit;
-    limit = (opt_ctrl_live[31:24] == 0) ? 1 : int'(opt_ctrl_live[31:24]);
+    limit = max_step(code);
 
     if (verdict == VerdictB) begin
-      if (groups[code].accepted && groups[code].accept_shorter == groups[code].shorter)
-        groups[code].step = (2 * groups[code].step < limit) ? 2 * groups[code].step : limit;
-      groups[code].accepted       = 1'b1;
-      groups[code].accept_shorter = groups[code].shorter;
-      groups[code].run            = 0;
+      if (groups[r][code].accepted && groups[r][code].accept_shorter == groups[r][code].shorter)
+        groups[r][code].step = (2 * groups[r][code].step < limit) ? 2 * groups[r][code].step : limit;
+      groups[r][code].accepted       = 1'b1;
+      groups[r][code].accept_shorter = groups[r][code].shorter;
+      groups[r][code].run            = 0;
       for (int e = 0; e < Edges; e++) if (cur_members[e]) live[e] = set_b[e];
     end else if (verdict == VerdictA) begin
-      reversal(code);
-    end else if (!groups[code].settled && groups[code].step < limit) begin
-      groups[code].step = (2 * groups[code].step < limit) ? 2 * groups[code].step : limit;
+      reversal(r, code);
+    end else if (!groups[r][code].settled && groups[r][code].step < limit) begin
+      groups[r][code].step = (2 * groups[r][code].step < limit) ? 2 * groups[r][code].step : limit;
     end else begin
-      reversal(code);
+      reversal(r, code);
     end
-    groups[code].conv = groups[code].counting && groups[code].run >= int'(opt_ctrl_live[15:8]);
+    groups[r][code].conv = groups[r][code].counting && groups[r][code].run >= conv_runs();
 
-    advance_from(code);
-    if (!in_trim && groups[GroupLh].conv && groups[GroupHl].conv) begin
-      in_trim   = 1'b1;
-      trim_next = 0;
-      for (int e = 0; e < Edges; e++) fresh_group(2 + e);
-    end
-    update_converged();
+    advance_from(r, code);
+    check_common(r);
+    if (RAILS == 2) serve_rail = 1 - r;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Group check at a verdict
+  // Random lead-in
+  // ---------------------------------------------------------------------------
+  // The generator takes 16 steps at every accepted start, and the lead-in is
+  // the new state masked to the largest power of two not above W + G.
+  logic [15:0] lfsr;
+  int          lead_draws;
+
+  function automatic logic [15:0] lfsr_step(input logic [15:0] value);
+    return {value[0] ^ value[2] ^ value[3] ^ value[5], value[15:1]};
+  endfunction
+
+  function automatic logic [15:0] lfsr_draw(input logic [15:0] value);
+    logic [15:0] next;
+    next = value;
+    for (int i = 0; i < 16; i++) next = lfsr_step(next);
+    return next;
+  endfunction
+
+  function automatic longint lead_span();
+    longint span;
+    span = 1;
+    while (2 * span <= slot_periods()) span = 2 * span;
+    return span;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Group check at its end
   // ---------------------------------------------------------------------------
   function automatic longint window_sum(input longint first, input longint count);
     longint sum;
     sum = 0;
     for (longint n = first; n < first + count; n++) sum += product_sum[slot(n)];
+    return sum;
+  endfunction
+
+  function automatic longint load_sum(input int r, input longint first, input longint count);
+    longint sum;
+    sum = 0;
+    for (longint n = first; n < first + count; n++) sum += irail[r][slot(n)];
     return sum;
   endfunction
 
@@ -530,39 +792,56 @@ module bvr_opt_ref #(
     return shifted;
   endfunction
 
-  // Edges that left their A setting during the B windows
-  function automatic bit [11:0] moved_edges(input longint first, input longint count);
+  function automatic longint labs(input longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic bit b_window(input int order, input int k);
+    return (order == OrderAbba) ? (k == 1 || k == 2) : (k == 0 || k == 3);
+  endfunction
+
+  // Edges that left their A setting during the group's B windows
+  function automatic bit [11:0] moved_edges(input longint n0, input int order);
     bit [11:0] moved;
     int        seen;
-    moved = '0;
-    for (longint n = first; n < first + count; n++)
-      for (int e = 0; e < Edges; e++) begin
-        seen = seen_dt[e][slot(n)];
-        if (seen >= 0 && seen != set_a[e]) moved[e] = 1'b1;
-      end
+    longint    slot_len;
+    slot_len = slot_periods();
+    moved    = '0;
+    for (int k = 0; k < 4; k++) begin
+      if (!b_window(order, k)) continue;
+      for (longint n = n0 + longint'(k) * slot_len; n < n0 + longint'(k) * slot_len + slot_len; n++)
+        for (int e = 0; e < Edges; e++) begin
+          seen = seen_dt[e][slot(n)];
+          if (seen >= 0 && seen != a_dt[e][slot(n)]) moved[e] = 1'b1;
+        end
+    end
     return moved;
   endfunction
 
-  function automatic void check_span(input longint n0, input longint span, input longint w,
-                                     input longint g, input bit flag);
+  // Dead times at the gates over the group against A and B. A flagged group
+  // may return its B windows to A early.
+  function automatic void check_span(input longint n0, input int order, input bit flag);
     int     seen;
     int     wanted;
     bit     in_b;
     bit     reported[Edges];
+    longint slot_len;
+    slot_len = slot_periods();
     for (int e = 0; e < Edges; e++) reported[e] = 1'b0;
-    for (longint n = n0; n < n0 + span; n++) begin
-      in_b = (n >= n0 + (w + g)) && (n < n0 + 3 * (w + g));
+    for (longint n = n0; n < n0 + 4 * slot_len; n++) begin
+      in_b = b_window(order, int'((n - n0) / slot_len));
       for (int e = 0; e < Edges; e++) begin
         seen = seen_dt[e][slot(n)];
         if (seen < 0) continue;
         edges_checked++;
-        wanted = (in_b && cur_members[e]) ? set_b[e] : set_a[e];
+        wanted = (in_b && cur_members[e]) ? set_b[e] : a_dt[e][slot(n)];
         if (seen == wanted) continue;
-        if (flag && in_b && cur_members[e] && seen == set_a[e]) continue;
+        if (flag && cur_members[e] && (seen == set_b[e] || seen == a_dt[e][slot(n)])) continue;
         if (!reported[e])
-          mismatch($sformatf("group %s edge %s in period %0d of %0d (%s), expected %0d ticks, seen %0d",
-                             group_name(cur_code), edge_name(e), n - n0, span,
-                             in_b ? "B" : "A", wanted, seen));
+          mismatch($sformatf("group %s edge %s in period %0d of %0d (%s, %s), expected %0d ticks, seen %0d",
+                             group_name(cur_code), edge_name(e), n - n0, 4 * slot_len,
+                             (order == OrderAbba) ? "A-B-B-A" : "B-A-A-B", in_b ? "B" : "A",
+                             wanted, seen));
         reported[e] = 1'b1;
       end
     end
@@ -570,7 +849,7 @@ module bvr_opt_ref #(
     // Resynchronize the A settings to the gates after a mismatch so that one
     // fault is not reported again at every later group.
     for (int e = 0; e < Edges; e++) begin
-      seen = seen_dt[e][slot(n0 + span - 1)];
+      seen = seen_dt[e][slot(n0 + 4 * slot_len - 1)];
       if (reported[e] && seen >= 0) begin
         live[e]  = seen;
         set_a[e] = seen;
@@ -578,105 +857,290 @@ module bvr_opt_ref #(
     end
   endfunction
 
-  function automatic void process_verdict(input longint n_end, input int design_verdict,
-                                          input bit have_readback, input bit readback_flag);
+  // Flag sources the model derives. Returns 2 when certain, 1 when only the
+  // design's pipeline decides, 0 when clean.
+  function automatic int derived_flag(input longint n0, input longint n_end, output string why);
+    longint slot_len;
+    longint w;
+    longint g;
+    longint start_cycle;
+    longint end_cycle;
+    longint first;
+    longint last;
+    int     rejects;
+    int     result;
+
+    slot_len    = slot_periods();
+    w           = window_periods();
+    g           = settle_periods();
+    start_cycle = boundary_at[slot(n0)];
+    end_cycle   = boundary_at[slot(n_end)];
+    result      = 0;
+    why         = "";
+
+    // Events from the first settle to the end of the last window
+    event_state = 0;
+    for (longint n = n0 - 1; n <= n_end; n++) begin
+      first = event_first[slot(n)];
+      last  = event_last[slot(n)];
+      if (first < 0) continue;
+      if (last >= start_cycle + EdgeSlack && first < end_cycle - EdgeSlack) begin
+        if (event_state < 2) why = $sformatf("event in period %0d of the group", n - n0);
+        event_state = 2;
+      end else if (last >= start_cycle - EdgeSlack && first < end_cycle + EdgeSlack &&
+                   event_state == 0) begin
+        why         = $sformatf("event near the group's edge, period %0d", n - n0);
+        event_state = 1;
+      end
+    end
+    result = event_state;
+
+    // A rail regulating at the start and not at the end
+    for (int r = 0; r < RAILS; r++)
+      if (regulating[slot(n0)][r] && !regulating[slot(n_end)][r] && result < 2) begin
+        why    = $sformatf("rail %0d stopped regulating", r);
+        result = 2;
+      end
+
+    // Rejects of each window's accumulated periods
+    for (int k = 0; k < 4; k++) begin
+      rejects = 0;
+      for (longint n = n0 + longint'(k) * slot_len + g; n < n0 + longint'(k) * slot_len + slot_len; n++)
+        rejects += reject_cnt[slot(n)];
+      if (rejects > int'(pe_limits_live[15:0]) && result < 2) begin
+        why    = $sformatf("%0d rejects in window %0d", rejects, k + 1);
+        result = 2;
+      end
+    end
+
+    // Load delta and contrast, certain only when the rail-current sums taken
+    // one period early or late give the same answer
+    load_states(n0, n_end, w, g);
+    if ((delta_state == 2 || contrast_state == 2) && result < 2) begin
+      why    = (delta_state == 2) ? "load delta" : $sformatf("load contrast %0d", last_contrast);
+      result = 2;
+    end
+    if ((delta_state == 1 || contrast_state == 1) && result == 0) begin
+      why    = (delta_state == 1) ? "load delta near its limit" : "load contrast near its limit";
+      result = 1;
+    end
+    if (delta_state == 2 || contrast_state == 2) load_flag_cnt++;
+    return result;
+  endfunction
+
+  int     event_state;
+  int     delta_state;
+  int     contrast_state;
+  longint last_contrast;
+  longint rail_contrast[2];
+
+  function automatic int agree(input int above, input int shifts);
+    if (above == shifts) return 2;
+    return (above == 0) ? 0 : 1;
+  endfunction
+
+  function automatic void load_states(input longint n0, input longint n_end, input longint w,
+                                      input longint g);
+    longint slot_len;
+    longint sums[2][4];
+    longint limit;
+    longint power;
+    longint vset;
+    int     delta_above;
+    int     contrast_above;
+    bit     above;
+
+    slot_len       = slot_periods();
+    delta_above    = 0;
+    contrast_above = 0;
+    for (int shift = -1; shift <= 1; shift++) begin
+      above = 1'b0;
+      power = 0;
+      for (int r = 0; r < RAILS; r++) begin
+        for (int k = 0; k < 4; k++)
+          sums[r][k] = load_sum(r, n0 + longint'(k) * slot_len + g + longint'(shift), w);
+        limit = longint'(pe_limits_live[25:16]) * w;
+        for (int k = 1; k < 4; k++) if (labs(sums[r][k] - sums[r][k-1]) > limit) above = 1'b1;
+        if (!regulating[slot(n_end)][r]) continue;
+        vset = longint'(vset_at[r][slot(n_end)]);
+        if (shift == 0) rail_contrast[r] = 0;
+        for (int k = 0; k < 4; k++) begin
+          power += (b_window(cur_order, k) ? vset : -vset) * sums[r][k];
+          if (shift == 0) rail_contrast[r] += (b_window(cur_order, k) ? vset : -vset) * sums[r][k];
+        end
+      end
+      if (above) delta_above++;
+      if (labs(power) > 2 * w * contrast_limit()) contrast_above++;
+      if (shift == 0) last_contrast = power;
+    end
+    delta_state    = agree(delta_above, 3);
+    contrast_state = agree(contrast_above, 3);
+  endfunction
+
+  // Pooled test over the clean groups of the decision
+  function automatic int pooled_verdict();
+    logic signed [127:0] lhs;
+    logic signed [127:0] rhs;
+    longint              k;
+    k   = longint'(pe_cfg_live[31:24]);
+    lhs = 128'sd5 * 128'(pooled_sum) * 128'(pooled_sum) * 128'sd256;
+    rhs = 128'(pooled_n) * 128'(k) * 128'(k) * 128'(variance);
+    if (pooled_sum < 0 && lhs > rhs) return VerdictB;
+    if (pooled_sum > 0 && lhs > rhs) return VerdictA;
+    return VerdictNone;
+  endfunction
+
+  function automatic void process_group(input longint n_end, input int design_verdict,
+                                        input bit have_readback, input bit readback_flag);
+    longint    slot_len;
     longint    w;
     longint    g;
-    longint    span;
     longint    n0;
-    longint    sum_a1;
-    longint    sum_b1;
-    longint    sum_b2;
-    longint    sum_a2;
+    longint    sums[4];
     longint    dp;
     longint    z;
-    longint    lhs;
-    longint    rhs;
-    longint    k;
     int        verdict;
-    bit        derived;
+    int        derived;
     bit        flag;
+    bit        decided;
     bit [11:0] moved;
-    int        rejects;
+    string     why;
 
-    w    = window_periods();
-    g    = settle_periods();
-    span = 4 * (w + g);
-    n0   = n_end - span;
+    slot_len = slot_periods();
+    w        = window_periods();
+    g        = settle_periods();
+    n0       = n_end - 4 * slot_len;
     verdict_cnt++;
+    group_cnt++;
 
-    // Flags the model derives itself
-    derived = 1'b0;
-    for (longint n = n0; n < n_end; n++) if (flagged[slot(n)]) derived = 1'b1;
-    for (longint win = 0; win < 4; win++) begin
-      rejects = 0;
-      for (longint n = n0 + win * (w + g) + g; n < n0 + (win + 1) * (w + g); n++)
-        rejects += reject_cnt[slot(n)];
-      if (rejects > int'(pe_limits_live[15:0])) derived = 1'b1;
+    // Flag, from the model where it is certain and from PE_STATUS otherwise
+    derived = derived_flag(n0, n_end, why);
+    if (aborted) mismatch($sformatf("group %s ended after a shoot-through discard", group_name(cur_code)));
+    flag = (derived == 2) || (derived == 1 && have_readback && readback_flag);
+    if (derived == 2) certain_flag_cnt++;
+    if (have_readback && derived == 2 && !readback_flag)
+      mismatch($sformatf("group %s flagged (%s) but PE_STATUS shows it clean", group_name(cur_code), why));
+    if (have_readback && derived == 0 && readback_flag) begin
+      undetected_flag_cnt++;
+      flag = 1'b1;
     end
-    if (aborted) mismatch($sformatf("verdict for %s after a shoot-through abort", group_name(cur_code)));
-
-    // The load-delta test and band changes are not derived here, so the flag
-    // read back from PE_STATUS is taken in addition.
-    flag = derived || (have_readback && readback_flag);
-    if (have_readback && derived && !readback_flag)
-      mismatch($sformatf("group %s has a flagged window but PE_STATUS shows it clean",
-                         group_name(cur_code)));
-    if (have_readback && readback_flag && !derived) undetected_flag_cnt++;
     if (!have_readback) no_readback_cnt++;
 
-    // Statistics
-    sum_a1 = window_sum(n0 + g, w);
-    sum_b1 = window_sum(n0 + (w + g) + g, w);
-    sum_b2 = window_sum(n0 + 2 * (w + g) + g, w);
-    sum_a2 = window_sum(n0 + 3 * (w + g) + g, w);
-    dp     = contrast(sum_b1 + sum_b2 - sum_a1 - sum_a2);
-    z      = contrast(sum_a1 - 3 * sum_b1 + 3 * sum_b2 - sum_a2);
-    k      = longint'(pe_cfg_live[31:24]);
-    lhs    = 5 * dp * dp * 256;
-    rhs    = k * k * variance;
-    verdict = VerdictNone;
-    if (!flag && dp < 0 && lhs > rhs) verdict = VerdictB;
-    if (!flag && dp > 0 && lhs > rhs) verdict = VerdictA;
-    if (!flag) variance = variance + ((z * z - variance) >>> int'(pe_cfg_live[19:16]));
-    if (verdict != design_verdict) verdict_mismatch_cnt++;
-    if (verdict != design_verdict)
-      mismatch($sformatf("group %s verdict %0d, expected %0d (dP %0d, Z %0d, V %0d, flag %0d)",
-                         group_name(cur_code), design_verdict, verdict, dp, z, variance, flag));
+    // Window sums and the group's own statistics
+    for (int k = 0; k < 4; k++) sums[k] = window_sum(n0 + k * slot_len + g, w);
+    dp = (cur_order == OrderAbba) ? sums[1] + sums[2] - sums[0] - sums[3]
+                                  : sums[0] + sums[3] - sums[1] - sums[2];
+    dp = contrast(dp);
+    z  = contrast(sums[0] - 3 * sums[1] + 3 * sums[2] - sums[3]);
 
     // Group identity, taken from the gates only where the order is open
-    moved = moved_edges(n0 + (w + g), 2 * (w + g));
-    if (in_trim && $onehot(moved) && (moved & cur_members) == '0) begin
-      for (int e = 0; e < Edges; e++) if (moved[e]) void'(build_group(2 + e));
+    moved = moved_edges(n0, cur_order);
+    if (in_trim[cur_rail] && cur_pair == 0 && cur_order == OrderAbba && $onehot(moved) &&
+        (moved & cur_members) == '0) begin
+      for (int e = 0; e < Edges; e++) if (moved[e]) void'(build_group(rail_of(e / 2), 2 + e));
       trim_adopt_cnt++;
-    end else if (retry_open && moved != '0 && (moved & cur_members) == '0 && !in_trim) begin
-      void'(build_group((cur_code == GroupHl) ? GroupLh : GroupHl));
+    end else if (RAILS == 2 && cur_pair == 0 && cur_order == OrderAbba && moved != '0 &&
+                 (moved & rail_mask(cur_rail)) == '0) begin
+      void'(build_group(1 - cur_rail, in_trim[1-cur_rail] ? next_trim_code(1 - cur_rail)
+                                                           : (next_hl[1-cur_rail] ? GroupHl : GroupLh)));
+      rail_adopt_cnt++;
+    end else if (retry_open && moved != '0 && (moved & cur_members) == '0 && !in_trim[cur_rail]) begin
+      void'(build_group(cur_rail, (cur_code == GroupHl) ? GroupLh : GroupHl));
     end
     retry_open = 1'b0;
 
-    check_span(n0, span, w, g, flag);
-    if (b_from >= 0 && b_from != n0 + (w + g))
-      mismatch($sformatf("group %s B applied in period %0d of the group, expected %0d",
-                         group_name(cur_code), b_from - n0, w + g));
+    check_span(n0, cur_order, flag);
+    check_lead(n0);
+
+    // Pooling and the test after each whole pair
+    verdict = VerdictNone;
+    decided = 1'b0;
+    if (!flag) begin
+      pooled_sum += dp;
+      pooled_n++;
+      if (cur_order == OrderBaab) begin
+        pair_cnt++;
+        verdict = pooled_verdict();
+        decided = (verdict != VerdictNone) || (cur_pair + 1 >= pair_limit());
+      end
+      variance = variance + ((z * z - variance) >>> int'(pe_cfg_live[19:16]));
+    end
 
     if (trace)
-      $display("[%0d] bvr_opt_ref: %s A %p B %p verdict %0d flag %0d dP %0d step %0d %s",
-               cycle_q, group_name(cur_code), set_a, set_b, verdict, flag, dp,
-               groups[cur_code].step, groups[cur_code].shorter ? "shorter" : "longer");
+      $display("[%0d] bvr_opt_ref: %s %s pair %0d A %p B %p flag %0d (%s) dP %0d pooled %0d over %0d, verdict %0d, step %0d %s",
+               cycle_q, group_name(cur_code), (cur_order == OrderAbba) ? "A-B-B-A" : "B-A-A-B",
+               cur_pair, set_a, set_b, flag, why, dp, pooled_sum, pooled_n, verdict,
+               groups[cur_rail][cur_code].step,
+               groups[cur_rail][cur_code].shorter ? "shorter" : "longer");
 
-    ref_flagged = flag;
-    ref_members = cur_members;
-    ref_decided = 1'b1;
+    if (int'(verdict) != design_verdict) begin
+      verdict_mismatch_cnt++;
+      mismatch($sformatf("group %s verdict %0d, expected %0d (pooled %0d over %0d, V %0d, flag %0d)",
+                         group_name(cur_code), design_verdict, verdict, pooled_sum, pooled_n,
+                         variance, flag));
+    end
+
+    ref_flagged   = flag;
+    ref_members   = cur_members;
+    ref_decided   = decided;
+    ref_group_end = 1'b1;
 
     if (flag) flagged_cnt++;
-    else begin
+    if (decided) begin
       decision_cnt++;
-      decide(cur_code, verdict);
+      rail_decisions[cur_rail]++;
+      if (verdict == VerdictNone) inconclusive_cnt++;
+      decide(cur_rail, cur_code, verdict);
+      drop_decision();
+      choose_group();
+    end else begin
+      if (!flag && cur_order == OrderBaab) begin
+        cur_pair++;
+        cur_order = OrderAbba;
+      end else if (!flag) begin
+        cur_order = OrderBaab;
+      end
+      void'(build_group(cur_rail, cur_code));
     end
-    choose_group();
-    b_from  = -1;
-    aborted = 1'b0;
+    lead_exact = !flag && !decided;
+    last_end   = n_end;
+    b_from   = -1;
+    aborted  = 1'b0;
   endfunction
+
+  // Lead-in of the group against the generator. After a clean group that
+  // ended no decision the next start is accepted in the period of its result,
+  // so the group begins L + 1 boundaries later. After a decision, a flag or a
+  // discard the start may wait, and a group dropped before the model saw it
+  // may have taken a draw, so only the bound is checked there.
+  function automatic void check_lead(input longint n0);
+    logic [15:0] value;
+    longint      lead;
+    longint      earliest;
+    bit          found;
+    value = lfsr;
+    found = 1'b0;
+    for (int d = 0; d < (lead_exact ? 1 : 4) && !found; d++) begin
+      value    = lfsr_draw(value);
+      lead     = longint'(value) & (lead_span() - 1);
+      earliest = last_end + 1 + lead;
+      if (last_end < 0 || (lead_exact ? n0 == earliest : n0 >= earliest)) begin
+        found      = 1'b1;
+        lfsr       = value;
+        lead_draws = lead_draws + d + 1;
+      end
+    end
+    lead_checked++;
+    if (!found) begin
+      lfsr = lfsr_draw(lfsr);
+      lead_draws++;
+      mismatch($sformatf("group %s begins %0d periods after the last result, lead-in %0d expected (state 0x%04h)",
+                         group_name(cur_code), n0 - last_end - 1,
+                         longint'(lfsr) & (lead_span() - 1), lfsr));
+    end
+  endfunction
+
+  bit lead_exact;
 
   // ---------------------------------------------------------------------------
   // Shoot-through events
@@ -704,11 +1168,24 @@ module bvr_opt_ref #(
     return 1'b1;
   endfunction
 
-  // Back-off of every qualified event of one closed period n
-  function automatic void close_shoot(input longint n);
+  // B live in the cycles latched in period s, seen from the group's edges
+  function automatic bit b_live_in(input longint s);
+    int seen;
+    if (s < 0) return 1'b0;
+    for (int e = 0; e < Edges; e++) begin
+      seen = seen_dt[e][slot(s)];
+      if (cur_members[e] && set_b[e] != set_a[e] && seen >= 0 && seen == set_b[e] &&
+          seen != a_dt[e][slot(s)])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Back-off of every qualified event of one period, applied at the boundary
+  // that ends it (events in the boundary cycle itself included)
+  function automatic void apply_shoot(input longint n);
     longint    start;
     longint    stop;
-    bit        b_live;
     bit [11:0] backed;
     bit [11:0] charged;
     int        raise  [Edges];
@@ -717,76 +1194,71 @@ module bvr_opt_ref #(
     int        value;
     int        k;
     start_t    cycle;
-    bit [11:0] members;
     bit [11:0] touched;
     bit        any;
+    bit        live_b;
+    bit        fault;
 
     start   = boundary_at[slot(n)];
     stop    = boundary_at[slot(n + 1)];
     backoff = int'(dt_cfg_live[7:0]);
-    b_live  = (b_from >= 0) && (n >= b_from) && (n < b_from + 2 * (window_periods() + settle_periods()));
-    members = cur_members;
     any     = 1'b0;
-
-    // Settings of the period, for cycles latched in it
-    b_short[slot(n)] = '0;
-    for (int e = 0; e < Edges; e++) begin
-      ran_dt[e][slot(n)] = set_a[e];
-      if (b_live && members[e]) ran_dt[e][slot(n)] = set_b[e];
-      if (b_live && members[e] && set_b[e] < set_a[e]) b_short[slot(n)][e] = 1'b1;
-    end
 
     for (int p = 0; p < Phases; p++) begin
       backed = '0;
       for (int e = 0; e < Edges; e++) raise[e] = 0;
 
       // Charge each event to its cycle
-      while (shoot_at[p].size() > 0 && shoot_at[p][0] < stop) begin
-        if (shoot_at[p][0] >= start) begin
-          flag_period(n);
-          if (!held(p, shoot_at[p][0])) begin
-            k = producer(p, shoot_first[p][0]);
-            charged = '0;
-            if (k >= 0) begin
-              cycle   = starts[p][k];
-              charged = (cycle.setting >= 0) ? b_short[slot(cycle.setting)] & (12'b11 << (2 * p)) : '0;
-            end
-            if (charged == '0) charged[2*p+:2] = 2'b11;
-            for (int e = 2 * p; e < 2 * p + 2; e++) begin
-              if (!charged[e]) continue;
-              ran = DtMax;
-              if (k >= 0 && cycle.period >= 0 && seen_dt[e][slot(cycle.period)] >= 0)
-                ran = seen_dt[e][slot(cycle.period)];
-              else if (k >= 0 && cycle.setting >= 0) ran = ran_dt[e][slot(cycle.setting)];
-              value = (ran + backoff > DtMax) ? DtMax : ran + backoff;
-              if (value > raise[e]) raise[e] = value;
-            end
-            backed |= charged;
-            if (trace)
-              $display("[%0d] bvr_opt_ref: phase %0d event at %0d charged to cycle %0d latched in %0d, edges %03h",
-                       cycle_q, p, shoot_at[p][0], (k >= 0) ? cycle.at : -1,
-                       (k >= 0) ? cycle.setting : -1, charged);
+      while (shoot_at[p].size() > 0 && shoot_at[p][0] <= stop) begin
+        if (shoot_at[p][0] > start && !held(p, shoot_at[p][0])) begin
+          k = producer(p, shoot_first[p][0]);
+          charged = '0;
+          live_b  = 1'b0;
+          if (k >= 0) begin
+            cycle  = starts[p][k];
+            live_b = b_live_in(cycle.setting);
+            for (int e = 2 * p; e < 2 * p + 2; e++)
+              if (live_b && cur_members[e] && set_b[e] < set_a[e]) charged[e] = 1'b1;
           end
+          if (charged == '0) charged[2*p+:2] = 2'b11;
+          for (int e = 2 * p; e < 2 * p + 2; e++) begin
+            if (!charged[e]) continue;
+            ran = DtMax;
+            if (k >= 0 && cycle.setting >= 0 && seen_dt[e][slot(cycle.setting)] >= 0)
+              ran = seen_dt[e][slot(cycle.setting)];
+            else if (k >= 0 && cycle.setting >= 0)
+              ran = (live_b && cur_members[e]) ? set_b[e] : a_dt[e][slot(cycle.setting)];
+            value = sat205(ran + backoff);
+            if (value > raise[e]) raise[e] = value;
+          end
+          backed |= charged;
+          if (trace)
+            $display("[%0d] bvr_opt_ref: phase %0d event at %0d charged to cycle %0d latched in %0d, edges %03h",
+                     cycle_q, p, shoot_at[p][0], (k >= 0) ? cycle.at : -1,
+                     (k >= 0) ? cycle.setting : -1, charged);
         end
         void'(shoot_at[p].pop_front());
         void'(shoot_first[p].pop_front());
       end
       if (backed == '0) continue;
 
+      // Every edge to back off already at 205 is a rail fault instead
+      fault = 1'b1;
+      for (int e = 2 * p; e < 2 * p + 2; e++) if (backed[e] && floor_v[e] < DtMax) fault = 1'b0;
+      if (fault) begin
+        if (trace) $display("[%0d] bvr_opt_ref: phase %0d shoot-through at 205", cycle_q, p);
+        continue;
+      end
+
       // Merged events of the phase
       for (int e = 2 * p; e < 2 * p + 2; e++) begin
         if (!backed[e]) continue;
         if (raise[e] > floor_v[e]) floor_v[e] = raise[e];
-        value   = (live[e] + backoff > DtMax) ? DtMax : live[e] + backoff;
-        live[e] = clamp_edge(e, value);
+        live[e] = clamp_edge(e, sat205(live[e] + backoff));
       end
       backoff_from[p] = n + 1;
       hold_from[p]    = stop;
       backoff_cnt++;
-      aborted    = (b_from >= 0) || aborted;
-      b_from     = -1;
-      retry_open = 1'b1;
-      abort_cnt++;
       any = 1'b1;
       if (trace)
         $display("[%0d] bvr_opt_ref: shoot-through on phase %0d in period %0d, backed %03h, LH %0d/%0d HL %0d/%0d",
@@ -794,15 +1266,23 @@ module bvr_opt_ref #(
     end
     if (!any) return;
 
-    // The period after the back-off must already run A on every edge of the
-    // discarded group and the backed-off values on the rest.
+    // A discard drops the decision. The period after the back-off must run A
+    // on every edge of the group and the backed-off values on the rest.
     touched = '0;
     for (int q = 0; q < Phases; q++)
       if (backoff_from[q] == n + 1) touched[2*q+:2] = 2'b11;
-    if (b_live) touched |= members;
+    if (b_from >= 0) begin
+      touched |= cur_members;
+      aborted = 1'b1;
+    end
+    b_from     = -1;
+    retry_open = 1'b1;
+    lead_exact = 1'b0;
+    abort_cnt++;
+    drop_decision();
     after_period = n + 1;
     for (int e = 0; e < Edges; e++) after_value[e] = touched[e] ? live[e] : -1;
-    void'(build_group(cur_code));
+    void'(build_group(cur_rail, cur_code));
   endfunction
 
   function automatic void close_after(input longint n);
@@ -819,13 +1299,11 @@ module bvr_opt_ref #(
 
   // B application seen at the gates in a closed period
   function automatic void close_b(input longint n);
-    int seen;
     if (b_from >= 0) return;
-    for (int e = 0; e < Edges; e++) begin
-      seen = seen_dt[e][slot(n)];
-      if (cur_members[e] && set_b[e] != set_a[e] && seen == set_b[e]) b_from = n;
+    if (b_live_in(n)) begin
+      b_from  = n;
+      aborted = 1'b0;
     end
-    if (b_from >= 0) aborted = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -840,6 +1318,18 @@ module bvr_opt_ref #(
   int                 verdict_code;
   longint             close_at;
   longint             close_period;
+  longint             irail_at;
+
+  function automatic void restart_all();
+    for (int r = 0; r < 2; r++) restart_rail(r);
+    drop_decision();
+    retry_open = 1'b0;
+    serve_rail = 0;
+    last_end   = -1;
+    lead_exact = 1'b0;
+    cur_rail   = 0;
+    void'(build_group(0, GroupHl));
+  endfunction
 
   function automatic void reset_model();
     cycle_q              = 0;
@@ -848,45 +1338,69 @@ module bvr_opt_ref #(
     verdict_mismatch_cnt = 0;
     decision_cnt         = 0;
     verdict_cnt          = 0;
+    group_cnt            = 0;
     flagged_cnt          = 0;
     undetected_flag_cnt  = 0;
+    load_flag_cnt        = 0;
+    certain_flag_cnt     = 0;
     no_readback_cnt      = 0;
     skip_cnt             = 0;
+    clamped_cnt          = 0;
     abort_cnt            = 0;
+    drop_cnt             = 0;
     backoff_cnt          = 0;
     trim_adopt_cnt       = 0;
+    rail_adopt_cnt       = 0;
+    lead_checked         = 0;
     edges_checked        = 0;
+    pair_cnt             = 0;
+    inconclusive_cnt     = 0;
     busy                 = 1'b0;
     status_checked       = 0;
+    settled_checked      = 0;
     converged_decision   = -1;
     converged_cycle      = -1;
+    rail_decisions[0]    = 0;
+    rail_decisions[1]    = 0;
     verdict_at           = -1;
     ref_decided          = 1'b0;
     ref_flagged          = 1'b0;
     ref_members          = '0;
     opt_ctrl_shadow      = BVR_RESET_OPT_CTRL;
+    opt_settle_shadow    = BVR_RESET_OPT_SETTLE;
     pe_cfg_shadow        = BVR_RESET_PE_CFG;
     var_init_shadow      = BVR_RESET_PE_VAR_INIT;
     pe_limits_shadow     = BVR_RESET_PE_LIMITS;
     dt_cfg_shadow        = BVR_RESET_DT_CFG;
-    band_shadow          = {24'd0, BVR_RST_ERR_BAND};
-    fe_range_shadow[0]   = BVR_RESET_FE_VI_RANGE;
-    fe_range_shadow[1]   = BVR_RESET_FE_VI_RANGE;
-    fe_cfg_shadow[0]     = BVR_RESET_FE_VIN_CHAN;
-    fe_cfg_shadow[1]     = BVR_RESET_FE_IIN_CHAN;
+    for (int r = 0; r < 2; r++) band_shadow[r] = BVR_RESET_ERR_BAND;
+    for (int c = 0; c < Channels; c++) begin
+      fe_range_shadow[c] = (c < BVR_FE_CH_IPH) ? BVR_RESET_FE_ERR_RANGE :
+                           (c < BVR_FE_CH_VIN) ? BVR_RESET_FE_IPH_RANGE : BVR_RESET_FE_VI_RANGE;
+      fe_chan_shadow[c]  = (c < BVR_FE_CH_IPH) ? BVR_RESET_FE_ERR_CHAN :
+                           (c < BVR_FE_CH_VIN) ? BVR_RESET_FE_IPH_CHAN :
+                           (c == BVR_FE_CH_VIN) ? BVR_RESET_FE_VIN_CHAN : BVR_RESET_FE_IIN_CHAN;
+    end
+    for (int p = 0; p < Phases; p++) begin
+      dt_cmd_shadow[p] = BVR_RESET_DT_PAIR;
+      floor_shadow[p]  = BVR_RESET_FLOOR;
+      dt_cmd_pend[p]   = 1'b0;
+      floor_pend[p]    = 1'b0;
+    end
     opt_ctrl_live        = opt_ctrl_shadow;
+    opt_settle_live      = opt_settle_shadow;
     pe_cfg_live          = pe_cfg_shadow;
     pe_limits_live       = pe_limits_shadow;
     dt_cfg_live          = dt_cfg_shadow;
     band_live            = band_shadow;
     fe_range_live        = fe_range_shadow;
-    fe_cfg_live          = fe_cfg_shadow;
+    fe_chan_live         = fe_chan_shadow;
     var_reload           = 1'b0;
     sw_dt_write          = 1'b0;
     sw_write_seen        = 1'b0;
     variance             = longint'(BVR_RESET_PE_VAR_INIT);
     verdict_open         = 1'b0;
     close_at             = -1;
+    irail_at             = -1;
     opt_en_q             = 1'b0;
     b_from               = -1;
     aborted              = 1'b0;
@@ -897,30 +1411,41 @@ module bvr_opt_ref #(
     shoot_high           = '0;
     state_q              = '0;
     nact_q               = '0;
+    lfsr                 = 16'hACE1;
+    lead_draws           = 0;
+    lead_exact           = 1'b0;
+    regulating_for[0]    = 0;
+    regulating_for[1]    = 0;
     for (int n = 0; n < int'(Ring); n++) begin
       boundary_at[n] = -1;
       product_sum[n] = 0;
       reject_cnt[n]  = 0;
-      flagged[n]     = 1'b0;
-      b_short[n]     = '0;
+      event_first[n] = -1;
+      event_last[n]  = -1;
+      regulating[n]  = '0;
+      for (int r = 0; r < 2; r++) begin
+        irail[r][n]   = 0;
+        vset_at[r][n] = 0;
+      end
       for (int e = 0; e < Edges; e++) begin
         seen_dt[e][n] = -1;
-        ran_dt[e][n]  = DtMax;
+        a_dt[e][n]    = DtMax;
       end
     end
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < Channels; c++) begin
       fe_open[c]     = 1'b0;
       fe_last_raw[c] = -1;
       fe_run[c]      = 0;
       fe_accepted[c] = 0;
       fe_out[c]      = 0;
       fe_queue[c].delete();
+      fe_tag[c].delete();
       for (int i = 0; i < 3; i++) fe_hist[c][i] = 0;
     end
     for (int p = 0; p < Phases; p++) begin
+      mid_sample[p]   = 0;
       ls_off_at[p]    = 0;
       hs_off_at[p]    = 0;
-      latch_period[p] = -1;
       cycle_period[p] = -1;
       backoff_from[p] = -1;
       hold_from[p]    = -1;
@@ -935,32 +1460,66 @@ module bvr_opt_ref #(
       live[e]    = DtMax;
       floor_v[e] = 0;
     end
-    restart_groups();
-    void'(build_group(GroupHl));
+    restart_all();
   endfunction
 
   function automatic void apb_snoop();
     logic [11:0] addr;
+    int          index;
     if (!(bvr_psel_i && bvr_penable_i && bvr_pready_o && bvr_pwrite_i && !bvr_pslverr_o)) return;
     addr = bvr_paddr_i;
     if (addr == BVR_REG_OPT_CTRL) opt_ctrl_shadow = merge(opt_ctrl_shadow, bvr_pwdata_i, bvr_pstrb_i);
+    if (addr == BVR_REG_OPT_SETTLE)
+      opt_settle_shadow = merge(opt_settle_shadow, bvr_pwdata_i, bvr_pstrb_i);
     if (addr == BVR_REG_PE_CFG) pe_cfg_shadow = merge(pe_cfg_shadow, bvr_pwdata_i, bvr_pstrb_i);
     if (addr == BVR_REG_PE_LIMITS) pe_limits_shadow = merge(pe_limits_shadow, bvr_pwdata_i, bvr_pstrb_i);
     if (addr == BVR_REG_DT_CFG) dt_cfg_shadow = merge(dt_cfg_shadow, bvr_pwdata_i, bvr_pstrb_i);
-    if (addr == BVR_REG_RAIL_BASE + BVR_RREG_ERR_BAND)
-      band_shadow = merge(band_shadow, bvr_pwdata_i, bvr_pstrb_i);
-    if (addr == BVR_REG_FE_RANGE + 12'd32) fe_range_shadow[0] = merge(fe_range_shadow[0], bvr_pwdata_i, bvr_pstrb_i);
-    if (addr == BVR_REG_FE_RANGE + 12'd36) fe_range_shadow[1] = merge(fe_range_shadow[1], bvr_pwdata_i, bvr_pstrb_i);
-    if (addr == BVR_REG_FE_CHAN + 12'd32) fe_cfg_shadow[0] = merge(fe_cfg_shadow[0], bvr_pwdata_i, bvr_pstrb_i);
-    if (addr == BVR_REG_FE_CHAN + 12'd36) fe_cfg_shadow[1] = merge(fe_cfg_shadow[1], bvr_pwdata_i, bvr_pstrb_i);
+    for (int r = 0; r < RAILS; r++)
+      if (addr == BVR_REG_RAIL_BASE + BVR_REG_RAIL_STRIDE * 12'(r) + BVR_RREG_ERR_BAND)
+        band_shadow[r] = merge(band_shadow[r], bvr_pwdata_i, bvr_pstrb_i);
+    if (addr >= BVR_REG_FE_RANGE && addr < BVR_REG_FE_RANGE + 12'(4 * Channels)) begin
+      index = (int'(addr) - int'(BVR_REG_FE_RANGE)) / 4;
+      fe_range_shadow[index] = merge(fe_range_shadow[index], bvr_pwdata_i, bvr_pstrb_i);
+    end
+    if (addr >= BVR_REG_FE_CHAN && addr < BVR_REG_FE_CHAN + 12'(4 * Channels)) begin
+      index = (int'(addr) - int'(BVR_REG_FE_CHAN)) / 4;
+      fe_chan_shadow[index] = merge(fe_chan_shadow[index], bvr_pwdata_i, bvr_pstrb_i);
+    end
     if (addr == BVR_REG_PE_VAR_INIT) begin
       var_init_shadow = merge(var_init_shadow, bvr_pwdata_i, bvr_pstrb_i);
       var_reload      = 1'b1;
     end
+    if (addr >= BVR_REG_DT_CMD && addr < BVR_REG_FLOOR) begin
+      index = (int'(addr) - int'(BVR_REG_DT_CMD)) / 4;
+      dt_cmd_shadow[index] = merge(dt_cmd_shadow[index], bvr_pwdata_i, bvr_pstrb_i);
+      dt_cmd_pend[index]   = bvr_pstrb_i[1:0] != 2'b00;
+    end
+    if (addr >= BVR_REG_FLOOR && addr < BVR_REG_DT_TABLE) begin
+      index = (int'(addr) - int'(BVR_REG_FLOOR)) / 4;
+      floor_shadow[index] = merge(floor_shadow[index], bvr_pwdata_i, bvr_pstrb_i);
+      floor_pend[index]   = bvr_pstrb_i[1:0] != 2'b00;
+    end
     if (addr >= BVR_REG_DT_CMD && addr < BVR_REG_DT_TABLE) begin
       sw_dt_write = 1'b1;
-      flag_period(period_idx);
+      flag_event("dead-time or floor write");
     end
+  endfunction
+
+  // Optimizer start and stop, rail state and phase count at a boundary
+  function automatic void boundary_control();
+    bit stop_all;
+    stop_all = opt_en_q && !opt_ctrl_live[0];
+    for (int r = 0; r < RAILS; r++)
+      if (state_q[r*2+:2] == BVR_RAIL_REGULATE) regulating_for[r]++;
+      else regulating_for[r] = 0;
+    if (stop_all) begin
+      for (int e = 0; e < Edges; e++) live[e] = a_dt[e][slot(period_idx - 1)];
+      drop_cnt++;
+      restart_all();
+      b_from = -1;
+    end
+    if (!opt_en_q && opt_ctrl_live[0]) restart_all();
+    opt_en_q = opt_ctrl_live[0];
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -968,107 +1527,113 @@ module bvr_opt_ref #(
       if (enabled) reset_model();
     end else if (enabled) begin
       cycle_q++;
-      ref_decided = 1'b0;
+      ref_decided   = 1'b0;
+      ref_group_end = 1'b0;
 
-      // Period boundary, live copies
+      // Period boundary, live copies and store loads
       if (bvr_dpwm_period) begin
         period_idx++;
         boundary_at[slot(period_idx)] = cycle_q;
         product_sum[slot(period_idx)] = 0;
         reject_cnt[slot(period_idx)]  = 0;
-        flagged[slot(period_idx)]     = 1'b0;
+        event_first[slot(period_idx)] = -1;
+        event_last[slot(period_idx)]  = -1;
         for (int e = 0; e < Edges; e++) seen_dt[e][slot(period_idx)] = -1;
-        opt_ctrl_live  = opt_ctrl_shadow;
-        pe_cfg_live    = pe_cfg_shadow;
-        pe_limits_live = pe_limits_shadow;
-        dt_cfg_live    = dt_cfg_shadow;
-        band_live      = band_shadow;
-        fe_range_live  = fe_range_shadow;
-        fe_cfg_live    = fe_cfg_shadow;
+        opt_ctrl_live   = opt_ctrl_shadow;
+        opt_settle_live = opt_settle_shadow;
+        pe_cfg_live     = pe_cfg_shadow;
+        pe_limits_live  = pe_limits_shadow;
+        dt_cfg_live     = dt_cfg_shadow;
+        band_live       = band_shadow;
+        fe_range_live   = fe_range_shadow;
+        fe_chan_live    = fe_chan_shadow;
         if (var_reload) variance = longint'(var_init_shadow);
         var_reload = 1'b0;
-        if (sw_dt_write) flag_period(period_idx);
+        if (store_writes() != '0 && b_from < 0) void'(build_group(cur_rail, cur_code));
+        if (period_idx > 0) apply_shoot(period_idx - 1);
+        if (sw_dt_write) flag_event("dead-time write going live");
         sw_write_seen = sw_dt_write;
         sw_dt_write   = 1'b0;
+        boundary_control();
+        for (int e = 0; e < Edges; e++) a_dt[e][slot(period_idx)] = live[e];
+        for (int r = 0; r < RAILS; r++) begin
+          regulating[slot(period_idx)][r] = bvr_seq_state[r*2+:2] == BVR_RAIL_REGULATE;
+          vset_at[r][slot(period_idx)]    = int'(bvr_vset_code_o[r*10+:10]);
+        end
         close_at     = cycle_q + CloseLag;
         close_period = period_idx - 1;
-        if (opt_en_q && !opt_ctrl_live[0]) begin
-          for (int e = 0; e < Edges; e++) live[e] = set_a[e];
-          restart_groups();
-          void'(build_group(GroupHl));
-          b_from = -1;
-        end
-        if (!opt_en_q && opt_ctrl_live[0]) begin
-          restart_groups();
-          void'(build_group(GroupHl));
-        end
-        opt_en_q = opt_ctrl_live[0];
+        irail_at     = cycle_q + 3;
       end
       apb_snoop();
 
       // Rail state, phase count and error band
       for (int r = 0; r < RAILS; r++) begin
-        if (bvr_seq_state[r*2+:2] != state_q[r*2+:2] || bvr_seq_state[r*2+:2] == BVR_RAIL_SOFT_START ||
-            bvr_seq_nactive[r*3+:3] != nact_q[r*3+:3])
-          flag_period(period_idx);
-        if (bvr_seq_state[r*2+:2] != BVR_RAIL_REGULATE && state_q[r*2+:2] == BVR_RAIL_REGULATE) begin
-          for (int e = 0; e < Edges; e++) live[e] = set_a[e];
-          restart_groups();
-          void'(build_group(GroupHl));
+        if (bvr_seq_state[r*2+:2] != state_q[r*2+:2]) flag_event("rail state change");
+        if (bvr_seq_state[r*2+:2] == BVR_RAIL_SOFT_START) flag_event("soft start");
+        if (bvr_seq_nactive[r*3+:3] != nact_q[r*3+:3]) flag_event("phase count");
+        if (bvr_seq_state[r*2+:2] != BVR_RAIL_REGULATE && state_q[r*2+:2] == BVR_RAIL_REGULATE &&
+            r == cur_rail) begin
+          for (int e = 0; e < Edges; e++) live[e] = a_dt[e][slot(period_idx)];
+          drop_cnt++;
+          restart_rail(r);
+          drop_decision();
+          choose_group();
           b_from = -1;
         end
         if (bvr_err_vld_i[r] && bvr_seq_state[r*2+:2] == BVR_RAIL_REGULATE) begin
           int code;
           code = int'($signed(bvr_err_data_i[r*8+:8]));
-          if (code > int'(band_live[7:0]) || -code > int'(band_live[7:0])) flag_period(period_idx);
+          if (code > int'(band_live[r][7:0]) || -code > int'(band_live[r][7:0])) flag_event("error band");
         end
       end
       state_q = bvr_seq_state;
       nact_q  = bvr_seq_nactive;
 
-      // Gates and latches
-      // A latch in the boundary cycle still takes the old period's values.
+      // Gates and latches. A latch in the boundary cycle still takes the old
+      // period's values.
       for (int p = 0; p < Phases; p++)
         if (bvr_dpwm_latch[p]) begin
-          latch_period[p] = period_idx;
-          latch_at[p]     = cycle_q;
-          latch_set[p]    = bvr_dpwm_period ? period_idx - 1 : period_idx;
+          latch_at[p]  = cycle_q;
+          latch_set[p] = bvr_dpwm_period ? period_idx - 1 : period_idx;
         end
       if ({bvr_gate_hs_o, bvr_gate_ls_o} != {hs_q, ls_q}) gate_cycle();
 
-      // Input V and I
+      // Converters
       if (period_idx >= 0) begin
-        fe_cycle(0, bvr_vin_req_o, bvr_vin_vld_i, int'(bvr_vin_data_i));
-        fe_cycle(1, bvr_iin_req_o, bvr_iin_vld_i, int'(bvr_iin_data_i));
-        while (fe_queue[0].size() > 0 && fe_queue[1].size() > 0)
-          product_sum[slot(period_idx)] += longint'(fe_queue[0].pop_front()) *
-                                           longint'(fe_queue[1].pop_front());
+        for (int p = 0; p < Phases; p++)
+          fe_cycle(BVR_FE_CH_IPH + p, bvr_iph_req_o[p], bvr_iph_vld_i[p],
+                   signed_field({22'd0, bvr_iph_data_i[p*10+:10]}, 0, 10), bvr_gate_hs_o[p]);
+        fe_cycle(BVR_FE_CH_VIN, bvr_vin_req_o, bvr_vin_vld_i, int'(bvr_vin_data_i), 1'b0);
+        fe_cycle(BVR_FE_CH_IIN, bvr_iin_req_o, bvr_iin_vld_i, int'(bvr_iin_data_i), 1'b0);
+        while (fe_queue[BVR_FE_CH_VIN].size() > 0 && fe_queue[BVR_FE_CH_IIN].size() > 0)
+          product_sum[slot(period_idx)] += longint'(fe_queue[BVR_FE_CH_VIN].pop_front()) *
+                                           longint'(fe_queue[BVR_FE_CH_IIN].pop_front());
+        if (cycle_q == irail_at) take_irail();
       end
 
       // Shoot-through flags held for two samples count once per rising edge
       for (int p = 0; p < Phases; p++) begin
         if (bvr_shoot_i[p] && !shoot_q[p]) first_high[p] = cycle_q;
         if (bvr_shoot_i[p] && shoot_q[p] && !shoot_high[p]) begin
-          shoot_at[p].push_back(cycle_q + ShootQualify - 1);
+          shoot_at[p].push_back(first_high[p] + ShootQualify);
           shoot_first[p].push_back(first_high[p]);
           shoot_high[p] = 1'b1;
+          flag_event("shoot-through");
           if (trace)
-            $display("[%0d] bvr_opt_ref: shoot-through flag of phase %0d at count %0d of period %0d, cycle latched in %0d, LH %0d, HL %0d",
-                     cycle_q, p, cycle_q - boundary_at[slot(period_idx)], period_idx, cycle_period[p],
-                     seen_dt[2*p][slot(cycle_period[p])], seen_dt[2*p+1][slot(cycle_period[p])]);
+            $display("[%0d] bvr_opt_ref: shoot-through flag of phase %0d at count %0d of period %0d, cycle latched in %0d",
+                     cycle_q, p, cycle_q - boundary_at[slot(period_idx)], period_idx, cycle_period[p]);
         end
         if (!bvr_shoot_i[p]) shoot_high[p] = 1'b0;
       end
       shoot_q = bvr_shoot_i;
 
-      // Closed period: B application and back-off
+      // Closed period: B application and the period after a back-off
       if (cycle_q == close_at && close_period >= 0) begin
         close_b(close_period);
         close_after(close_period);
-        close_shoot(close_period);
       end
 
-      // Verdict, resolved once PE_STATUS has been read back
+      // Group result, resolved once PE_STATUS has been read back
       if (bvr_pe_verdict_vld) begin
         if (verdict_open) mismatch("verdict while the previous one is unresolved");
         verdict_open = 1'b1;
@@ -1083,10 +1648,10 @@ module bvr_opt_ref #(
         verdict_open = 1'b0;
         if (int'(bvr_prdata_o[1:0]) != verdict_code)
           mismatch($sformatf("PE_STATUS verdict %0d, verdict net %0d", bvr_prdata_o[1:0], verdict_code));
-        process_verdict(verdict_end, verdict_code, 1'b1, bvr_prdata_o[BVR_PE_GROUP_FLAG]);
+        process_group(verdict_end, verdict_code, 1'b1, bvr_prdata_o[BVR_PE_GROUP_FLAG]);
       end else if (verdict_open && cycle_q > verdict_at + ReadbackWait) begin
         verdict_open = 1'b0;
-        process_verdict(verdict_end, verdict_code, 1'b0, 1'b0);
+        process_group(verdict_end, verdict_code, 1'b0, 1'b0);
       end
       busy = verdict_open;
 
@@ -1096,12 +1661,12 @@ module bvr_opt_ref #(
 
     // Checker inputs change only on the clock edge
     if (!rst_n) begin
-      chk_decided  <= 1'b0;
-      chk_flagged  <= 1'b0;
+      chk_group_end <= 1'b0;
+      chk_flagged   <= 1'b0;
       chk_sw_write <= 1'b0;
     end else begin
-      chk_decided  <= enabled && ref_decided;
-      chk_flagged  <= ref_flagged;
+      chk_group_end <= enabled && ref_group_end;
+      chk_flagged   <= ref_flagged;
       chk_sw_write <= sw_dt_write || (bvr_dpwm_period && sw_write_seen);
     end
   end
@@ -1121,7 +1686,7 @@ module bvr_opt_ref #(
       .bvr_pe_verdict_vld(bvr_pe_verdict_vld),
       .bvr_pe_verdict    (bvr_pe_verdict),
       .sw_dt_write       (chk_sw_write),
-      .ref_decided       (chk_decided),
+      .ref_group_end     (chk_group_end),
       .ref_flagged       (chk_flagged)
   );
 

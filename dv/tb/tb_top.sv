@@ -588,6 +588,7 @@ module tb_top;
     `BVR_4P2_TESTS
   end
   `BVR_DIST_TESTS
+`include "tests_pool.svh"
 `ifndef BVR_NO_PROT_TESTS
   `BVR_PROT_TESTS
   `BVR_RESTART_TESTS

@@ -433,6 +433,8 @@ endfunction
 bit          dist_watch_on;
 bit          dist_in_group;
 int          dist_tb;
+int          dist_g0;
+bit          dist_order;
 int          dist_accept_until;
 logic [11:0] dist_members;
 logic [47:0] dist_a_lh;
@@ -441,6 +443,7 @@ logic [47:0] dist_b_lh;
 logic [47:0] dist_b_hl;
 logic [31:0] dist_dec_before;
 bit          dist_retry_pend;
+bit          dist_retry_order;
 logic [11:0] dist_retry_members;
 logic [47:0] dist_retry_lh;
 logic [47:0] dist_retry_hl;
@@ -481,18 +484,33 @@ task automatic dist_watch_clear();
   dist_verdicts.delete();
 endtask
 
+// Boundaries inside a group at which the group's edges may move: to B and
+// back to A for A-B-B-A, and B, A, B, A for B-A-A-B.
+function automatic bit dist_schedule_move(int period, output bit to_b);
+  int s;
+  s    = dist_g + dist_w;
+  to_b = 1'b0;
+  if (!dist_order) return period == dist_g0 + 3 * s;
+  if (period == dist_g0 + 3 * s) to_b = 1'b1;
+  return period == dist_g0 + s || period == dist_g0 + 3 * s || period == dist_g0 + 4 * s;
+endfunction
+
 task automatic dist_on_move(dist_move_t move);
   logic [11:0] changed;
+  logic [31:0] data;
+  bit          to_b;
   changed = dist_diff(move.old_lh, move.old_hl, move.new_lh, move.new_hl);
 
   if (dist_in_group) begin
-    if (move.period == dist_tb + 2 * (dist_g + dist_w)) begin
+    if (dist_schedule_move(move.period, to_b)) begin
       for (int e = 0; e < 12; e++) begin
         if (dist_members[e] && !dist_skip_mask[e])
-          tb_check(dist_edge(move.new_lh, move.new_hl, e) == dist_edge(dist_a_lh, dist_a_hl, e),
-                   $sformatf("edge %0d returns to %0d for A2, A was %0d", e,
-                             dist_edge(move.new_lh, move.new_hl, e),
-                             dist_edge(dist_a_lh, dist_a_hl, e)));
+          tb_check(dist_edge(move.new_lh, move.new_hl, e) ==
+                   (to_b ? dist_edge(dist_b_lh, dist_b_hl, e) : dist_edge(dist_a_lh, dist_a_hl, e)),
+                   $sformatf("edge %0d moves to %0d in period %0d of the group, %s is %0d", e,
+                             dist_edge(move.new_lh, move.new_hl, e), move.period - dist_g0,
+                             to_b ? "B" : "A",
+                             to_b ? dist_edge(dist_b_lh, dist_b_hl, e) : dist_edge(dist_a_lh, dist_a_hl, e)));
       end
       return;
     end
@@ -504,13 +522,13 @@ task automatic dist_on_move(dist_move_t move);
         (changed & ~dist_members) == '0 && move.period > dist_tb + 1 &&
         move.period > dist_shoot_period + 2) begin
       $display("[%0d] dist: group from period %0d dropped, new B setting in its period %0d",
-               cycle_count, dist_tb - dist_g - dist_w, move.period - dist_tb);
+               cycle_count, dist_g0, move.period - dist_g0);
       dist_close_group("dropped");
     end else begin
       dist_early_a++;
       dist_early_period = move.period;
       $display("[%0d] dist: store moves in period %0d of a group, edges %03h, LH %h, HL %h",
-               cycle_count, move.period - dist_tb, changed, move.new_lh, move.new_hl);
+               cycle_count, move.period - dist_g0, changed, move.new_lh, move.new_hl);
       return;
     end
   end
@@ -520,21 +538,25 @@ task automatic dist_on_move(dist_move_t move);
     return;
   end
 
-  // B setting of a new group
+  // B setting of a new group. The order read back places the group's first
+  // settle, and every later move of the group is checked against it.
+  apb_read(BVR_REG_PE_STATUS, data);
+  dist_order     = data[5];
   dist_in_group  = 1'b1;
   dist_groups++;
   dist_b_applies++;
   dist_tb        = move.period;
-  dist_last_g0   = move.period - (dist_g + dist_w);
+  dist_g0        = dist_order ? move.period : move.period - (dist_g + dist_w);
+  dist_last_g0   = dist_g0;
   dist_members   = changed;
   dist_skip_mask = '0;
   dist_a_lh      = move.old_lh;
   dist_a_hl      = move.old_hl;
   dist_b_lh      = move.new_lh;
   dist_b_hl      = move.new_hl;
-  $display("[%0d] dist: group B in period %0d, edges %03h, A1 from period %0d, LH %h to %h, HL %h to %h",
-           cycle_count, dist_tb, dist_members, dist_last_g0, dist_a_lh, dist_b_lh, dist_a_hl,
-           dist_b_hl);
+  $display("[%0d] dist: group %s, B in period %0d, edges %03h, first settle in period %0d, LH %h to %h, HL %h to %h",
+           cycle_count, dist_order ? "B-A-A-B" : "A-B-B-A", dist_tb, dist_members, dist_g0,
+           dist_a_lh, dist_b_lh, dist_a_hl, dist_b_hl);
   if (dist_retry_pend) begin
     dist_retries++;
     for (int e = 0; e < 12; e++) begin
@@ -547,6 +569,9 @@ task automatic dist_on_move(dist_move_t move);
     tb_check((dist_members & ~dist_retry_members) == '0,
              $sformatf("retried group moves edges %03h, the flagged group moved %03h",
                        dist_members, dist_retry_members));
+    tb_check(dist_order == dist_retry_order,
+             $sformatf("retried group runs order %0d, the flagged group ran %0d", dist_order,
+                       dist_retry_order));
     dist_retry_pend = 1'b0;
   end
   apb_read(BVR_REG_OPT_DECISIONS, dist_dec_before);
@@ -571,8 +596,10 @@ task automatic dist_on_verdict(dist_verdict_t verdict);
     return;
   end
 
-  g0      = dist_tb - (dist_g + dist_w);
+  g0      = dist_g0;
   flagged = 1'b0;
+  tb_check(verdict.period == g0 + dist_group_periods(),
+           $sformatf("group result in period %0d, the group began in period %0d", verdict.period, g0));
   $display("[%0d] dist: verdict %0d for the group from period %0d, window rejects %0d %0d %0d %0d",
            cycle_count, verdict.code, g0, dist_window_rejects(g0, 0), dist_window_rejects(g0, 1),
            dist_window_rejects(g0, 2), dist_window_rejects(g0, 3));
@@ -607,13 +634,17 @@ task automatic dist_on_verdict(dist_verdict_t verdict);
                        after[15:0]));
     dist_last_flagged  = 1'b1;
     dist_retry_pend    = dist_skip_mask == '0;
+    dist_retry_order   = dist_order;
     dist_retry_members = dist_members;
     dist_retry_lh      = dist_b_lh;
     dist_retry_hl      = dist_b_hl;
   end else if (after[15:0] != dist_dec_before[15:0]) begin
     dist_decided++;
+    tb_check(dist_order, "decision taken at the end of an A-B-B-A group, before its pair was whole");
   end
-  dist_accept_until = verdict.period + 2;
+
+  // Only a decision moves the store outside a group, at the next boundary
+  dist_accept_until = (after[15:0] != dist_dec_before[15:0]) ? verdict.period + 2 : -1;
   dist_in_group     = 1'b0;
   dist_verdict_count++;
 endtask
@@ -635,7 +666,7 @@ task automatic dist_watch();
     end
 
     // A group that ends without a verdict must not count as a decision
-    if (dist_in_group && dist_period > dist_tb + 3 * (dist_g + dist_w) + 3)
+    if (dist_in_group && dist_period > dist_g0 + dist_group_periods() + 3)
       dist_close_group("ended with no verdict");
   end
 endtask
@@ -647,7 +678,7 @@ task automatic dist_close_group(string why);
   tb_check(after[15:0] == dist_dec_before[15:0],
            $sformatf("OPT_DECISIONS moves from %0d to %0d on a group with no verdict",
                      dist_dec_before[15:0], after[15:0]));
-  $display("[%0d] dist: group from period %0d %s", cycle_count, dist_tb - dist_g - dist_w, why);
+  $display("[%0d] dist: group from period %0d %s", cycle_count, dist_g0, why);
   dist_in_group = 1'b0;
 endtask
 
@@ -1260,13 +1291,13 @@ task automatic test_opt_outlier_burst();
   dist_opt_enable();
 
   // The first group can carry flags of the rail start, so the burst goes
-  // into the first group that has a clean A1.
+  // into the first A-B-B-A group that has a clean A1.
   forever begin
     dist_wait_b_apply(6 * dist_group_periods(), "outlier burst");
-    g0 = dist_tb - (dist_g + dist_w);
-    if (!dist_window_flagged(g0, 0, why)) break;
-    $display("[%0d] opt_outlier_burst: A1 of the group from %0d flagged (%s), next group",
-             cycle_count, g0, why);
+    g0 = dist_g0;
+    if (!dist_order && !dist_window_flagged(g0, 0, why)) break;
+    $display("[%0d] opt_outlier_burst: group from %0d in order %0d, A1 flag %0d, next group",
+             cycle_count, g0, dist_order, dist_window_flagged(g0, 0, why));
   end
   tb_period = dist_tb;
   verdicts  = dist_verdict_count + dist_no_verdict;
@@ -1537,6 +1568,7 @@ task automatic run_shoot_hold(int phase, int min_events);
   int          a_value;
   int          b_value;
   int          tb_period;
+  int          group_from;
   int          verdicts;
   longint      events[6];
   longint      counted;
@@ -1571,8 +1603,9 @@ task automatic run_shoot_hold(int phase, int min_events);
   dist_opt_enable(STEP, 64, 4);
   dist_wait_b_apply(4 * dist_group_periods(), "shoot hold");
   dist_watch_on = 1'b0;
-  tb_period = dist_tb;
-  verdicts  = dist_verdicts_seen;
+  tb_period  = dist_tb;
+  group_from = dist_g0;
+  verdicts   = dist_verdicts_seen;
   $display("[%0d] shoot_hold: group moves edges %03h in period %0d, phase %0d LH %0d to %0d",
            cycle_count, dist_members, tb_period, phase,
            dist_edge(dist_a_lh, dist_a_hl, 2 * phase), dist_edge(dist_b_lh, dist_b_hl, 2 * phase));
@@ -1598,7 +1631,7 @@ task automatic run_shoot_hold(int phase, int min_events);
                      dist_floor_of(phase, 1'b1)));
 
   // The group is discarded: no verdict where its A2 would end
-  dist_wait_period(tb_period + 3 * (dist_g + dist_w) + 2);
+  dist_wait_period(group_from + dist_group_periods() + 2);
   tb_check(dist_verdicts_seen == verdicts,
            $sformatf("%0d verdicts after the shoot-through, the group was not discarded",
                      dist_verdicts_seen - verdicts));
@@ -1639,10 +1672,11 @@ task automatic test_shoot_outside_group();
   localparam int  VALUE   = 40;
   localparam int  TRIM_P  = 2;
   localparam int  FLAG_P  = 4;
-  localparam int  LIMIT   = 40;
+  localparam int  LIMIT   = 120;
   int          lh[6];
   int          hl[6];
   int          tb_period;
+  int          group_from;
   int          flag_period;
   int          edge_index;
   int          a_value;
@@ -1673,6 +1707,7 @@ task automatic test_shoot_outside_group();
   end
   dist_watch_on = 1'b0;
   tb_period  = dist_tb;
+  group_from = dist_g0;
   edge_index = $clog2(dist_members);
   a_value    = dist_edge(dist_a_lh, dist_a_hl, edge_index);
   $display("[%0d] shoot_outside_group: trim group %0d moves edge %0d from %0d to %0d", cycle_count,
@@ -1709,7 +1744,7 @@ task automatic test_shoot_outside_group();
                      dist_edge(u_dut.bvr_opt_dt_lh, u_dut.bvr_opt_dt_hl, edge_index), a_value));
 
   // Discarded: no verdict where its A2 would end
-  dist_wait_period(tb_period + 3 * (dist_g + dist_w) + 2);
+  dist_wait_period(group_from + dist_group_periods() + 2);
   tb_check(dist_verdicts_seen == verdicts,
            "verdict after the shoot-through, the group was not discarded");
   apb_read(BVR_REG_SHOOT_CNT + 12'(4 * FLAG_P), data);
