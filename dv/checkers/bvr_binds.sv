@@ -136,6 +136,12 @@ bind bvr_top bvr_opt_ref #(
     .bvr_seq_state     (bvr_seq_state),
     .bvr_seq_nactive   (bvr_seq_nactive),
     .bvr_seq_phase_on  (bvr_seq_phase_on),
+    .bvr_prot_shoot    (bvr_prot_shoot),
+    .bvr_opt_group_start(bvr_opt_group_start),
+    .bvr_opt_group_order(bvr_opt_group_order),
+    .bvr_opt_group_first(bvr_opt_group_first),
+    .bvr_opt_group_abort(bvr_opt_group_abort),
+    .bvr_pe_group_begin(bvr_pe_group_begin),
     .bvr_pe_verdict_vld(bvr_pe_verdict_vld),
     .bvr_pe_verdict    (bvr_pe_verdict)
 );

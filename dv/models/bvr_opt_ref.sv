@@ -51,6 +51,12 @@ module bvr_opt_ref #(
     input logic [  RAILS*2-1:0] bvr_seq_state,
     input logic [  RAILS*3-1:0] bvr_seq_nactive,
     input logic [          5:0] bvr_seq_phase_on,
+    input logic [          5:0] bvr_prot_shoot,
+    input logic                 bvr_opt_group_start,
+    input logic                 bvr_opt_group_order,
+    input logic                 bvr_opt_group_first,
+    input logic                 bvr_opt_group_abort,
+    input logic                 bvr_pe_group_begin,
     input logic                 bvr_pe_verdict_vld,
     input logic [          1:0] bvr_pe_verdict
 );
@@ -68,6 +74,9 @@ module bvr_opt_ref #(
   localparam int     DtMax        = 205;
   localparam int     HardFloor    = 10;
   localparam longint VerdictDelay = 72;
+  localparam longint StartDelay   = 5;
+  localparam longint AbortSlack   = 8;
+  localparam int     PoolMax      = 31;
   localparam longint CloseLag     = 100;
   localparam longint ReadbackWait = 4000;
   localparam longint StatusLag    = 320;
@@ -129,8 +138,6 @@ module bvr_opt_ref #(
   int     abort_cnt;
   int     drop_cnt;
   int     backoff_cnt;
-  int     trim_adopt_cnt;
-  int     rail_adopt_cnt;
   int     lead_checked;
   int     edges_checked;
   int     pair_cnt;
@@ -175,6 +182,10 @@ module bvr_opt_ref #(
   logic [31:0] pe_limits_live;
   logic [31:0] dt_cfg_shadow;
   logic [31:0] dt_cfg_live;
+  logic [31:0] opt_pool_shadow;
+  logic [31:0] opt_pool_live;
+  logic [31:0] contrast_shadow;
+  logic [31:0] contrast_live;
   logic [31:0] band_shadow [2];
   logic [31:0] band_live   [2];
   logic [31:0] fe_range_shadow[Channels];
@@ -225,18 +236,18 @@ module bvr_opt_ref #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Fields added with pooled decisions
+  // Pooling, trim step and load contrast fields
   // ---------------------------------------------------------------------------
   function automatic int trim_max_step();
-    return 16;
+    return (opt_pool_live[15:8] == 0) ? 1 : int'(opt_pool_live[15:8]);
   endfunction
 
   function automatic int pair_limit();
-    return 2;
+    return (opt_pool_live[3:0] == 0) ? 1 : int'(opt_pool_live[3:0]);
   endfunction
 
   function automatic longint contrast_limit();
-    return 64'sd1 << 40;
+    return longint'(contrast_live[15:0]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -455,7 +466,8 @@ module bvr_opt_ref #(
   endfunction
 
   // Software loads at a boundary, after any optimizer move: DT_CMD, then the
-  // floor write, then the clamp to the new floor
+  // floor write, then the clamp to the new floor. Returns the edges of the
+  // phases written.
   function automatic bit [11:0] store_writes();
     bit [11:0] loaded;
     loaded = '0;
@@ -468,6 +480,7 @@ module bvr_opt_ref #(
       if (floor_pend[p]) begin
         floor_v[2*p]   = sat205(int'(floor_shadow[p][7:0]));
         floor_v[2*p+1] = sat205(int'(floor_shadow[p][15:8]));
+        loaded[2*p+:2] = 2'b11;
       end
       dt_cmd_pend[p] = 1'b0;
       floor_pend[p]  = 1'b0;
@@ -482,7 +495,6 @@ module bvr_opt_ref #(
   group_t    groups   [2][GroupCodes];
   bit        next_hl  [2];
   int        trim_next[2];
-  bit        retry_open;
   int        serve_rail;
   longint    regulating_for[2];
 
@@ -501,7 +513,6 @@ module bvr_opt_ref #(
   longint    after_period;
   int        after_value[Edges];
   longint    b_from;
-  bit        aborted;
   longint    last_end;
 
   // Estimator variance
@@ -530,6 +541,7 @@ module bvr_opt_ref #(
 
   function automatic void fresh_group(input int r, input int g);
     groups[r][g].step           = start_step();
+    if (g >= 2 && trim_max_step() < groups[r][g].step) groups[r][g].step = trim_max_step();
     groups[r][g].shorter        = 1'b1;
     groups[r][g].settled        = 1'b0;
     groups[r][g].counting       = 1'b0;
@@ -553,11 +565,59 @@ module bvr_opt_ref #(
   endfunction
 
   function automatic void drop_decision();
-    cur_order  = OrderAbba;
-    cur_pair   = 0;
-    pooled_sum = 0;
-    pooled_n   = 0;
+    cur_order   = OrderAbba;
+    cur_pair    = 0;
+    pooled_sum  = 0;
+    pooled_n    = 0;
+    dec_started = 1'b0;
   endfunction
+
+  // A drop keeps the group state and runs the same group next, from the live
+  // values. A running group must be aborted.
+  function automatic void drop(input string why);
+    drop_cnt++;
+    if (est_busy) abort_due = cycle_q;
+    if (trace) $display("[%0d] bvr_opt_ref: %s dropped, %s", cycle_q, group_name(cur_code), why);
+    drop_decision();
+    void'(build_group(cur_rail, cur_code));
+    b_from = -1;
+  endfunction
+
+  // Values the registers show after a group result
+  logic [31:0] readback_word;
+  longint      shown_sum;
+  longint      shown_loadc;
+  bit          shown_valid;
+  int          sum_checked;
+  int          loadc_checked;
+
+  // PE_SUM until the next first start clears it, PE_LOADC until the next
+  // result. The contrast read must equal the model's with the rail-current
+  // sums aligned as specified.
+  function automatic void result_snoop();
+    logic signed [31:0] value;
+    if (!(bvr_psel_i && bvr_penable_i && bvr_pready_o && !bvr_pwrite_i && !bvr_pslverr_o)) return;
+    if (!shown_valid || verdict_open) return;
+    value = bvr_prdata_o;
+    if (bvr_paddr_i == BVR_REG_PE_SUM) begin
+      sum_checked++;
+      if (longint'(value) != shown_sum)
+        mismatch($sformatf("PE_SUM %0d, expected %0d", value, shown_sum));
+    end
+    if (bvr_paddr_i == BVR_REG_PE_LOADC) begin
+      loadc_checked++;
+      if (longint'(value) != shown_loadc)
+        mismatch($sformatf("PE_LOADC %0d, expected %0d", value, shown_loadc));
+    end
+  endfunction
+
+  // Estimator state seen from the starts, results and aborts
+  bit     dec_started;
+  bit     est_busy;
+  longint begin_due;
+  longint began_at;
+  longint abort_due;
+  int     start_cnt;
 
   // Members and B setting of a group code from the live values
   function automatic bit [11:0] members_of(input int r, input int code);
@@ -619,29 +679,31 @@ module bvr_opt_ref #(
   endfunction
 
   // Next group in turn, skipping groups whose clamp leaves B equal to A. A
-  // group clamped both ways is converged.
+  // group clamped both ways is converged. In the 4+2 build a clamp skip, like
+  // a decision, passes the turn to the other rail.
   function automatic void choose_group();
     int code;
     int r;
-    r = cur_rail;
-    if (RAILS == 2) begin
-      r = serve_rail;
-      if (!eligible(r) && eligible(1 - r)) r = 1 - r;
-    end
-    for (int tries = 0; tries < 2 * Edges + 4; tries++) begin
+    for (int tries = 0; tries < 4 * Edges + 8; tries++) begin
+      r = 0;
+      if (RAILS == 2) begin
+        r = serve_rail;
+        if (!eligible(r) && eligible(1 - r)) r = 1 - r;
+      end
       code = in_trim[r] ? next_trim_code(r) : (next_hl[r] ? GroupHl : GroupLh);
       if (build_group(r, code)) return;
       if (!moves_to(r, code, !groups[r][code].shorter)) begin
         if (!groups[r][code].conv) clamped_cnt++;
         groups[r][code].conv = 1'b1;
         if (trace) $display("[%0d] bvr_opt_ref: %s clamped both ways", cycle_q, group_name(code));
-        check_common(r);
       end else begin
-        groups[r][code].shorter = !groups[r][code].shorter;
         skip_cnt++;
         if (trace) $display("[%0d] bvr_opt_ref: %s skipped", cycle_q, group_name(code));
       end
+      groups[r][code].shorter = !groups[r][code].shorter;
       advance_from(r, code);
+      check_common(r);
+      if (RAILS == 2) serve_rail = 1 - r;
     end
   endfunction
 
@@ -798,24 +860,6 @@ module bvr_opt_ref #(
 
   function automatic bit b_window(input int order, input int k);
     return (order == OrderAbba) ? (k == 1 || k == 2) : (k == 0 || k == 3);
-  endfunction
-
-  // Edges that left their A setting during the group's B windows
-  function automatic bit [11:0] moved_edges(input longint n0, input int order);
-    bit [11:0] moved;
-    int        seen;
-    longint    slot_len;
-    slot_len = slot_periods();
-    moved    = '0;
-    for (int k = 0; k < 4; k++) begin
-      if (!b_window(order, k)) continue;
-      for (longint n = n0 + longint'(k) * slot_len; n < n0 + longint'(k) * slot_len + slot_len; n++)
-        for (int e = 0; e < Edges; e++) begin
-          seen = seen_dt[e][slot(n)];
-          if (seen >= 0 && seen != a_dt[e][slot(n)]) moved[e] = 1'b1;
-        end
-    end
-    return moved;
   endfunction
 
   // Dead times at the gates over the group against A and B. A flagged group
@@ -1003,7 +1047,6 @@ module bvr_opt_ref #(
     int        derived;
     bit        flag;
     bit        decided;
-    bit [11:0] moved;
     string     why;
 
     slot_len = slot_periods();
@@ -1015,7 +1058,6 @@ module bvr_opt_ref #(
 
     // Flag, from the model where it is certain and from PE_STATUS otherwise
     derived = derived_flag(n0, n_end, why);
-    if (aborted) mismatch($sformatf("group %s ended after a shoot-through discard", group_name(cur_code)));
     flag = (derived == 2) || (derived == 1 && have_readback && readback_flag);
     if (derived == 2) certain_flag_cnt++;
     if (have_readback && derived == 2 && !readback_flag)
@@ -1033,37 +1075,39 @@ module bvr_opt_ref #(
     dp = contrast(dp);
     z  = contrast(sums[0] - 3 * sums[1] + 3 * sums[2] - sums[3]);
 
-    // Group identity, taken from the gates only where the order is open
-    moved = moved_edges(n0, cur_order);
-    if (in_trim[cur_rail] && cur_pair == 0 && cur_order == OrderAbba && $onehot(moved) &&
-        (moved & cur_members) == '0) begin
-      for (int e = 0; e < Edges; e++) if (moved[e]) void'(build_group(rail_of(e / 2), 2 + e));
-      trim_adopt_cnt++;
-    end else if (RAILS == 2 && cur_pair == 0 && cur_order == OrderAbba && moved != '0 &&
-                 (moved & rail_mask(cur_rail)) == '0) begin
-      void'(build_group(1 - cur_rail, in_trim[1-cur_rail] ? next_trim_code(1 - cur_rail)
-                                                           : (next_hl[1-cur_rail] ? GroupHl : GroupLh)));
-      rail_adopt_cnt++;
-    end else if (retry_open && moved != '0 && (moved & cur_members) == '0 && !in_trim[cur_rail]) begin
-      void'(build_group(cur_rail, (cur_code == GroupHl) ? GroupLh : GroupHl));
-    end
-    retry_open = 1'b0;
-
     check_span(n0, cur_order, flag);
-    check_lead(n0);
+    if (n0 != began_at)
+      mismatch($sformatf("group %s ends in period %0d, it began in period %0d", group_name(cur_code),
+                         n_end, began_at));
 
     // Pooling and the test after each whole pair
     verdict = VerdictNone;
     decided = 1'b0;
     if (!flag) begin
-      pooled_sum += dp;
-      pooled_n++;
+      if (pooled_n < PoolMax) begin
+        pooled_sum += dp;
+        pooled_n++;
+      end
       if (cur_order == OrderBaab) begin
         pair_cnt++;
         verdict = pooled_verdict();
         decided = (verdict != VerdictNone) || (cur_pair + 1 >= pair_limit());
       end
       variance = variance + ((z * z - variance) >>> int'(pe_cfg_live[19:16]));
+    end
+
+    // Status of the result and of the decision so far
+    shown_sum    = pooled_sum;
+    shown_loadc  = (last_contrast > 64'sd2147483647) ? 64'sd2147483647 :
+                   (last_contrast < -64'sd2147483648) ? -64'sd2147483648 : last_contrast;
+    shown_valid  = 1'b1;
+    if (have_readback) begin
+      if (readback_word[BVR_PE_ORDER] != cur_order[0] ||
+          readback_word[BVR_PE_PAIR] != (!flag && cur_order == OrderBaab) ||
+          int'(readback_word[BVR_PE_POOL_N_LSB+:5]) != pooled_n)
+        mismatch($sformatf("PE_STATUS 0x%08h after group %s, expected order %0d, pair %0d, n %0d",
+                           readback_word, group_name(cur_code), cur_order,
+                           !flag && cur_order == OrderBaab, pooled_n));
     end
 
     if (trace)
@@ -1102,45 +1146,10 @@ module bvr_opt_ref #(
       end
       void'(build_group(cur_rail, cur_code));
     end
-    lead_exact = !flag && !decided;
-    last_end   = n_end;
+    last_end = n_end;
     b_from   = -1;
-    aborted  = 1'b0;
   endfunction
 
-  // Lead-in of the group against the generator. After a clean group that
-  // ended no decision the next start is accepted in the period of its result,
-  // so the group begins L + 1 boundaries later. After a decision, a flag or a
-  // discard the start may wait, and a group dropped before the model saw it
-  // may have taken a draw, so only the bound is checked there.
-  function automatic void check_lead(input longint n0);
-    logic [15:0] value;
-    longint      lead;
-    longint      earliest;
-    bit          found;
-    value = lfsr;
-    found = 1'b0;
-    for (int d = 0; d < (lead_exact ? 1 : 4) && !found; d++) begin
-      value    = lfsr_draw(value);
-      lead     = longint'(value) & (lead_span() - 1);
-      earliest = last_end + 1 + lead;
-      if (last_end < 0 || (lead_exact ? n0 == earliest : n0 >= earliest)) begin
-        found      = 1'b1;
-        lfsr       = value;
-        lead_draws = lead_draws + d + 1;
-      end
-    end
-    lead_checked++;
-    if (!found) begin
-      lfsr = lfsr_draw(lfsr);
-      lead_draws++;
-      mismatch($sformatf("group %s begins %0d periods after the last result, lead-in %0d expected (state 0x%04h)",
-                         group_name(cur_code), n0 - last_end - 1,
-                         longint'(lfsr) & (lead_span() - 1), lfsr));
-    end
-  endfunction
-
-  bit lead_exact;
 
   // ---------------------------------------------------------------------------
   // Shoot-through events
@@ -1149,6 +1158,7 @@ module bvr_opt_ref #(
   logic [5:0] shoot_high;
   longint     shoot_at    [Phases][$];
   longint     shoot_first [Phases][$];
+  longint     shoot_due   [Phases][$];
   longint     first_high  [Phases];
   longint     backoff_from[Phases];
   longint     hold_from   [Phases];
@@ -1266,23 +1276,16 @@ module bvr_opt_ref #(
     end
     if (!any) return;
 
-    // A discard drops the decision. The period after the back-off must run A
+    // The event drops the decision. The period after the back-off must run A
     // on every edge of the group and the backed-off values on the rest.
     touched = '0;
     for (int q = 0; q < Phases; q++)
       if (backoff_from[q] == n + 1) touched[2*q+:2] = 2'b11;
-    if (b_from >= 0) begin
-      touched |= cur_members;
-      aborted = 1'b1;
-    end
-    b_from     = -1;
-    retry_open = 1'b1;
-    lead_exact = 1'b0;
+    if (dec_started) touched |= cur_members;
     abort_cnt++;
-    drop_decision();
+    drop("shoot-through");
     after_period = n + 1;
     for (int e = 0; e < Edges; e++) after_value[e] = touched[e] ? live[e] : -1;
-    void'(build_group(cur_rail, cur_code));
   endfunction
 
   function automatic void close_after(input longint n);
@@ -1300,10 +1303,7 @@ module bvr_opt_ref #(
   // B application seen at the gates in a closed period
   function automatic void close_b(input longint n);
     if (b_from >= 0) return;
-    if (b_live_in(n)) begin
-      b_from  = n;
-      aborted = 1'b0;
-    end
+    if (b_live_in(n)) b_from = n;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1323,10 +1323,8 @@ module bvr_opt_ref #(
   function automatic void restart_all();
     for (int r = 0; r < 2; r++) restart_rail(r);
     drop_decision();
-    retry_open = 1'b0;
     serve_rail = 0;
     last_end   = -1;
-    lead_exact = 1'b0;
     cur_rail   = 0;
     void'(build_group(0, GroupHl));
   endfunction
@@ -1349,8 +1347,6 @@ module bvr_opt_ref #(
     abort_cnt            = 0;
     drop_cnt             = 0;
     backoff_cnt          = 0;
-    trim_adopt_cnt       = 0;
-    rail_adopt_cnt       = 0;
     lead_checked         = 0;
     edges_checked        = 0;
     pair_cnt             = 0;
@@ -1372,6 +1368,8 @@ module bvr_opt_ref #(
     var_init_shadow      = BVR_RESET_PE_VAR_INIT;
     pe_limits_shadow     = BVR_RESET_PE_LIMITS;
     dt_cfg_shadow        = BVR_RESET_DT_CFG;
+    opt_pool_shadow      = BVR_RESET_OPT_POOL;
+    contrast_shadow      = BVR_RESET_PE_CONTRAST;
     for (int r = 0; r < 2; r++) band_shadow[r] = BVR_RESET_ERR_BAND;
     for (int c = 0; c < Channels; c++) begin
       fe_range_shadow[c] = (c < BVR_FE_CH_IPH) ? BVR_RESET_FE_ERR_RANGE :
@@ -1391,6 +1389,8 @@ module bvr_opt_ref #(
     pe_cfg_live          = pe_cfg_shadow;
     pe_limits_live       = pe_limits_shadow;
     dt_cfg_live          = dt_cfg_shadow;
+    opt_pool_live        = opt_pool_shadow;
+    contrast_live        = contrast_shadow;
     band_live            = band_shadow;
     fe_range_live        = fe_range_shadow;
     fe_chan_live         = fe_chan_shadow;
@@ -1403,7 +1403,6 @@ module bvr_opt_ref #(
     irail_at             = -1;
     opt_en_q             = 1'b0;
     b_from               = -1;
-    aborted              = 1'b0;
     after_period         = -1;
     hs_q                 = '0;
     ls_q                 = '0;
@@ -1413,7 +1412,16 @@ module bvr_opt_ref #(
     nact_q               = '0;
     lfsr                 = 16'hACE1;
     lead_draws           = 0;
-    lead_exact           = 1'b0;
+    est_busy             = 1'b0;
+    shown_sum            = 0;
+    shown_loadc          = 0;
+    shown_valid          = 1'b0;
+    sum_checked          = 0;
+    loadc_checked        = 0;
+    begin_due            = -1;
+    began_at             = -1;
+    abort_due            = -1;
+    start_cnt            = 0;
     regulating_for[0]    = 0;
     regulating_for[1]    = 0;
     for (int n = 0; n < int'(Ring); n++) begin
@@ -1455,6 +1463,7 @@ module bvr_opt_ref #(
       starts[p].delete();
       shoot_at[p].delete();
       shoot_first[p].delete();
+      shoot_due[p].delete();
     end
     for (int e = 0; e < Edges; e++) begin
       live[e]    = DtMax;
@@ -1474,6 +1483,9 @@ module bvr_opt_ref #(
     if (addr == BVR_REG_PE_CFG) pe_cfg_shadow = merge(pe_cfg_shadow, bvr_pwdata_i, bvr_pstrb_i);
     if (addr == BVR_REG_PE_LIMITS) pe_limits_shadow = merge(pe_limits_shadow, bvr_pwdata_i, bvr_pstrb_i);
     if (addr == BVR_REG_DT_CFG) dt_cfg_shadow = merge(dt_cfg_shadow, bvr_pwdata_i, bvr_pstrb_i);
+    if (addr == BVR_REG_OPT_POOL) opt_pool_shadow = merge(opt_pool_shadow, bvr_pwdata_i, bvr_pstrb_i);
+    if (addr == BVR_REG_PE_CONTRAST)
+      contrast_shadow = merge(contrast_shadow, bvr_pwdata_i, bvr_pstrb_i);
     for (int r = 0; r < RAILS; r++)
       if (addr == BVR_REG_RAIL_BASE + BVR_REG_RAIL_STRIDE * 12'(r) + BVR_RREG_ERR_BAND)
         band_shadow[r] = merge(band_shadow[r], bvr_pwdata_i, bvr_pstrb_i);
@@ -1513,7 +1525,7 @@ module bvr_opt_ref #(
       if (state_q[r*2+:2] == BVR_RAIL_REGULATE) regulating_for[r]++;
       else regulating_for[r] = 0;
     if (stop_all) begin
-      for (int e = 0; e < Edges; e++) live[e] = a_dt[e][slot(period_idx - 1)];
+      if (est_busy) abort_due = cycle_q;
       drop_cnt++;
       restart_all();
       b_from = -1;
@@ -1521,6 +1533,8 @@ module bvr_opt_ref #(
     if (!opt_en_q && opt_ctrl_live[0]) restart_all();
     opt_en_q = opt_ctrl_live[0];
   endfunction
+
+  bit [11:0] written;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1544,12 +1558,19 @@ module bvr_opt_ref #(
         pe_cfg_live     = pe_cfg_shadow;
         pe_limits_live  = pe_limits_shadow;
         dt_cfg_live     = dt_cfg_shadow;
+        opt_pool_live   = opt_pool_shadow;
+        contrast_live   = contrast_shadow;
         band_live       = band_shadow;
         fe_range_live   = fe_range_shadow;
         fe_chan_live    = fe_chan_shadow;
         if (var_reload) variance = longint'(var_init_shadow);
         var_reload = 1'b0;
-        if (store_writes() != '0 && b_from < 0) void'(build_group(cur_rail, cur_code));
+        written = store_writes();
+        if ((written & cur_members) != '0 && dec_started) begin
+          drop("DT_CMD or FLOOR write to a phase of the group");
+        end else if (written != '0 && !dec_started) begin
+          void'(build_group(cur_rail, cur_code));
+        end
         if (period_idx > 0) apply_shoot(period_idx - 1);
         if (sw_dt_write) flag_event("dead-time write going live");
         sw_write_seen = sw_dt_write;
@@ -1571,14 +1592,15 @@ module bvr_opt_ref #(
         if (bvr_seq_state[r*2+:2] != state_q[r*2+:2]) flag_event("rail state change");
         if (bvr_seq_state[r*2+:2] == BVR_RAIL_SOFT_START) flag_event("soft start");
         if (bvr_seq_nactive[r*3+:3] != nact_q[r*3+:3]) flag_event("phase count");
-        if (bvr_seq_state[r*2+:2] != BVR_RAIL_REGULATE && state_q[r*2+:2] == BVR_RAIL_REGULATE &&
-            r == cur_rail) begin
-          for (int e = 0; e < Edges; e++) live[e] = a_dt[e][slot(period_idx)];
-          drop_cnt++;
+        if (bvr_seq_state[r*2+:2] != BVR_RAIL_REGULATE && state_q[r*2+:2] == BVR_RAIL_REGULATE) begin
           restart_rail(r);
-          drop_decision();
-          choose_group();
-          b_from = -1;
+          if (r == cur_rail) begin
+            if (est_busy && dec_started) abort_due = cycle_q;
+            drop_cnt++;
+            drop_decision();
+            choose_group();
+            b_from = -1;
+          end
         end
         if (bvr_err_vld_i[r] && bvr_seq_state[r*2+:2] == BVR_RAIL_REGULATE) begin
           int code;
@@ -1611,14 +1633,21 @@ module bvr_opt_ref #(
         if (cycle_q == irail_at) take_irail();
       end
 
-      // Shoot-through flags held for two samples count once per rising edge
+      // Shoot-through flags held for two samples count once per rising edge,
+      // and the qualified event follows the first high cycle by 4 cycles
       for (int p = 0; p < Phases; p++) begin
+        bit due;
+        due = shoot_due[p].size() > 0 && shoot_due[p][0] == cycle_q;
+        if (due) void'(shoot_due[p].pop_front());
+        if (bvr_prot_shoot[p] != due)
+          mismatch($sformatf("bvr_prot_shoot of phase %0d %0d, expected %0d", p, bvr_prot_shoot[p], due));
+        if (due) flag_event("shoot-through");
         if (bvr_shoot_i[p] && !shoot_q[p]) first_high[p] = cycle_q;
         if (bvr_shoot_i[p] && shoot_q[p] && !shoot_high[p]) begin
           shoot_at[p].push_back(first_high[p] + ShootQualify);
           shoot_first[p].push_back(first_high[p]);
+          shoot_due[p].push_back(first_high[p] + ShootQualify);
           shoot_high[p] = 1'b1;
-          flag_event("shoot-through");
           if (trace)
             $display("[%0d] bvr_opt_ref: shoot-through flag of phase %0d at count %0d of period %0d, cycle latched in %0d",
                      cycle_q, p, cycle_q - boundary_at[slot(period_idx)], period_idx, cycle_period[p]);
@@ -1631,6 +1660,42 @@ module bvr_opt_ref #(
       if (cycle_q == close_at && close_period >= 0) begin
         close_b(close_period);
         close_after(close_period);
+      end
+
+      // Group starts, begins and aborts
+      if (bvr_opt_group_start) begin
+        if (period_idx < 0 || cycle_q - boundary_at[slot(period_idx)] != StartDelay)
+          mismatch($sformatf("group start %0d cycles after the boundary", cycle_q - boundary_at[slot(period_idx)]));
+        if (!est_busy) begin
+          start_cnt++;
+          lfsr      = lfsr_draw(lfsr);
+          lead_draws++;
+          begin_due = period_idx + (longint'(lfsr) & (lead_span() - 1)) + 1;
+          if (bvr_opt_group_order != cur_order[0])
+            mismatch($sformatf("group %s started in order %0d, expected %0d", group_name(cur_code),
+                               bvr_opt_group_order, cur_order));
+          if (bvr_opt_group_first == dec_started)
+            mismatch($sformatf("group %s start marked first %0d, expected %0d", group_name(cur_code),
+                               bvr_opt_group_first, !dec_started));
+          if (bvr_opt_group_first) shown_sum = 0;
+          dec_started = 1'b1;
+          if (trace)
+            $display("[%0d] bvr_opt_ref: %s start accepted, order %0d, lead-in %0d", cycle_q,
+                     group_name(cur_code), cur_order, begin_due - period_idx - 1);
+        end
+      end
+      if (bvr_pe_group_begin) begin
+        if (!bvr_dpwm_period || period_idx != begin_due)
+          mismatch($sformatf("group begins in period %0d, expected %0d", period_idx, begin_due));
+        began_at = period_idx;
+        lead_checked++;
+      end
+      if (bvr_opt_group_abort) begin
+        if (abort_due < 0) mismatch("group abort with no drop in the model");
+        abort_due = -1;
+      end else if (abort_due >= 0 && cycle_q > abort_due + AbortSlack) begin
+        mismatch("dropped decision with no group abort");
+        abort_due = -1;
       end
 
       // Group result, resolved once PE_STATUS has been read back
@@ -1648,15 +1713,19 @@ module bvr_opt_ref #(
         verdict_open = 1'b0;
         if (int'(bvr_prdata_o[1:0]) != verdict_code)
           mismatch($sformatf("PE_STATUS verdict %0d, verdict net %0d", bvr_prdata_o[1:0], verdict_code));
+        readback_word = bvr_prdata_o;
         process_group(verdict_end, verdict_code, 1'b1, bvr_prdata_o[BVR_PE_GROUP_FLAG]);
       end else if (verdict_open && cycle_q > verdict_at + ReadbackWait) begin
         verdict_open = 1'b0;
         process_group(verdict_end, verdict_code, 1'b0, 1'b0);
       end
       busy = verdict_open;
+      if (bvr_pe_verdict_vld || bvr_opt_group_abort) est_busy = 1'b0;
+      else if (bvr_opt_group_start) est_busy = 1'b1;
 
       // Status reads against the model
       status_snoop();
+      result_snoop();
     end
 
     // Checker inputs change only on the clock edge

@@ -593,9 +593,10 @@ task automatic two_opt_run(bit [1:0] rails, string name);
   if (!$value$plusargs("OPT_DECISIONS=%d", bound)) bound = 0;
   two_opt_on = 1'b1;
   two_opt_monitor();
+  if (opt_ref_on()) opt_readback();
   two_opt_enable();
   start = cycle_count;
-  groups = (bound > 0) ? bound + 4 : 400;
+  groups = (bound > 0) ? 4 * bound + 8 : 800;
   limit  = cycle_count + longint'(groups) * TWO_GROUP_PERIODS * BVR_PERIOD_CYCLES;
   converged  = 1'b0;
   last_count = '0;
@@ -724,6 +725,22 @@ task automatic test_opt_conv_two();
   two_opt_on = 1'b0;
   check_no_fault(0, "opt_conv_two");
   check_no_fault(1, "opt_conv_two");
+  two_opt_check_model("opt_conv_two", 2'b11);
+endtask
+
+// Reference model against both rails' decisions
+task automatic two_opt_check_model(string name, bit [1:0] rails);
+  opt_readback_on = 1'b0;
+  opt_check_model(name);
+`ifndef BVR_NO_CHECKERS
+  if (!opt_ref_on()) return;
+  $display("%s: model decisions rail A %0d, rail B %0d", name, u_dut.u_opt_ref.rail_decisions[0],
+           u_dut.u_opt_ref.rail_decisions[1]);
+  for (int r = 0; r < 2; r++)
+    if (rails[r])
+      tb_check(u_dut.u_opt_ref.rail_decisions[r] > 0,
+               $sformatf("%s: model saw no decision on rail %0d", name, r));
+`endif
 endtask
 
 // DR-03: rail B off or in fault for whole windows flags none of them and
@@ -740,6 +757,7 @@ task automatic two_opt_rail_a_only(string name);
   tb_check(two_opt_win_unsourced == 0,
            $sformatf("%0d flagged windows with no flag source", two_opt_win_unsourced));
   check_no_fault(0, name);
+  two_opt_check_model(name, 2'b01);
 endtask
 
 task automatic test_opt_rail_b_off();

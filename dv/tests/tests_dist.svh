@@ -799,6 +799,7 @@ typedef struct {
   bit toggle;
   bit ripple;
   bit ramp;
+  bit locked;
 } dist_mix_t;
 
 function automatic string dist_mix_name(dist_mix_t mix);
@@ -809,6 +810,7 @@ function automatic string dist_mix_name(dist_mix_t mix);
   if (mix.toggle) name = {name, " toggle"};
   if (mix.ripple) name = {name, " ripple"};
   if (mix.ramp) name = {name, " ramp"};
+  if (mix.locked) name = {name, " group-locked ripple"};
   return (name == "") ? " none" : name;
 endfunction
 
@@ -818,7 +820,14 @@ task automatic dist_apply(dist_mix_t mix, real amps);
   if (mix.outliers) u_vi_adc.outlier_rate[1] = DIST_OUTLIERS;
   if (mix.toggle) load_toggle(0, DIST_TOGGLE_LOW, DIST_TOGGLE_HIGH, DIST_TOGGLE_HALF);
   if (mix.ripple) u_plant.set_ripple(DIST_RIPPLE_V, DIST_RIPPLE_HZ);
+  if (mix.locked) u_plant.set_ripple(DIST_RIPPLE_V, dist_locked_hz());
 endtask
+
+// Three ripple cycles in exactly one group of four windows, so that without
+// the lead-in every group would see the ripple at the same phase
+function automatic real dist_locked_hz();
+  return 3.0 / (real'(dist_group_periods()) * 1.0e-6);
+endfunction
 
 task automatic dist_remove(real amps);
   u_vi_adc.outlier_rate[1] = 0.0;
@@ -892,6 +901,7 @@ task automatic run_dist(dist_mix_t mix, int groups, int min_flagged);
     dist_read_config();
   end
   dist_watch_start();
+  if (opt_ref_on()) opt_readback();
   dist_apply(mix, AMPS);
   if (mix.ramp) begin
     dist_ramp_on = 1'b1;
@@ -916,6 +926,10 @@ task automatic run_dist(dist_mix_t mix, int groups, int min_flagged);
                      min_flagged));
   tb_check(dist_decided + dist_flagged + dist_no_verdict > 0, "no group ran");
   check_no_fault(0, "disturbance run");
+  if (opt_ref_on()) begin
+    opt_readback_on = 1'b0;
+    opt_check_model({"disturbance", dist_mix_name(mix)});
+  end
 endtask
 
 task automatic test_dist_outliers();
@@ -944,7 +958,7 @@ task automatic test_dist_ramp();
 endtask
 
 task automatic test_dist_combined();
-  dist_mix_t mix = '{outliers: 1'b1, stuck: 1'b1, toggle: 1'b1, ripple: 1'b1, ramp: 1'b0};
+  dist_mix_t mix = '{outliers: 1'b1, stuck: 1'b1, toggle: 1'b1, ripple: 1'b1, default: 1'b0};
   run_dist(mix, 18, 1);
 endtask
 
@@ -993,6 +1007,7 @@ task automatic dist_converge(dist_mix_t mix, real amps, output dist_conv_t run);
     dist_read_config();
   end
   dist_watch_start();
+  if (opt_ref_on()) opt_readback();
   dist_apply(mix, amps);
   if (mix.ramp) begin
     dist_ramp_on = 1'b1;
@@ -1143,8 +1158,13 @@ task automatic test_dist_long_ramp();
   run_dist_long("dist_long_ramp", mix, dist_long_amps());
 endtask
 
+task automatic test_dist_long_ripple_locked();
+  dist_mix_t mix = '{locked: 1'b1, default: 1'b0};
+  run_dist_long("dist_long_ripple_locked", mix, dist_long_amps());
+endtask
+
 task automatic test_dist_long_combined();
-  dist_mix_t mix = '{outliers: 1'b1, stuck: 1'b1, toggle: 1'b1, ripple: 1'b1, ramp: 1'b0};
+  dist_mix_t mix = '{outliers: 1'b1, stuck: 1'b1, toggle: 1'b1, ripple: 1'b1, default: 1'b0};
   run_dist_long("dist_long_combined", mix, dist_long_amps());
 endtask
 
@@ -1902,6 +1922,7 @@ endtask
   `BVR_TEST(dist_long_stuck_iin) \
   `BVR_TEST(dist_long_toggle) \
   `BVR_TEST(dist_long_ripple) \
+  `BVR_TEST(dist_long_ripple_locked) \
   `BVR_TEST(dist_long_ramp) \
   `BVR_TEST(dist_long_combined) \
   `BVR_TEST(opt_shed_b) \

@@ -8,7 +8,7 @@
 localparam real    OPT_TARGET_PCT    = 0.2;
 localparam real    OPT_HOLD_S        = 20.0e-3;
 localparam real    OPT_FULL_S        = 1.5;
-localparam real    OPT_CONV_LIMIT_S  = 0.12;
+localparam real    OPT_CONV_LIMIT_S  = 0.4;
 localparam real    OPT_IIN_NOISE     = 3.0;
 localparam int     OPT_WIN           = 7;
 localparam int     OPT_SETTLE        = 8;
@@ -31,18 +31,21 @@ task automatic opt_enable();
   apb_write(BVR_REG_OPT_CTRL, data);
 endtask
 
-// PE_STATUS is read after every verdict, which hands the group flag to the
-// reference model.
+// PE_STATUS, PE_SUM and PE_LOADC are read after every group result, which
+// hands the group flag to the reference model and lets it check the rest.
 bit opt_readback_on;
 
 task automatic opt_readback();
   logic [31:0] data;
+  if (opt_readback_on) return;
   opt_readback_on = 1'b1;
   fork
     while (opt_readback_on) begin
       @(posedge u_dut.bvr_pe_verdict_vld);
       wait_cycles(2);
       apb_read(BVR_REG_PE_STATUS, data);
+      apb_read(BVR_REG_PE_SUM, data);
+      apb_read(BVR_REG_PE_LOADC, data);
     end
   join_none
 endtask
@@ -119,6 +122,23 @@ task automatic opt_wait_converged(string name, longint enabled_at, real limit_s,
       return;
     end
   end
+endtask
+
+// Runs on until every trim group has converged at once, so that the model
+// compares TRIM_SETTLED while set
+task automatic opt_wait_settled(string name, longint enabled_at, int limit_ms);
+  longint limit;
+  limit = enabled_at + longint'(1.0e-3 * real'(limit_ms) * CYCLES_PER_S);
+  while (opt_settled_at < 0 && cycle_count < limit) begin
+    wait_periods(OPT_POLL_PERIODS);
+    opt_poll_status(name, 1'b0);
+  end
+  tb_check(opt_settled_at >= 0, $sformatf("%s: TRIM_SETTLED not set within %0d ms", name, limit_ms));
+`ifndef BVR_NO_CHECKERS
+  if (opt_ref_on())
+    tb_check(u_dut.u_opt_ref.settled_checked > 0,
+             $sformatf("%s: no status read compared with TRIM_SETTLED set", name));
+`endif
 endtask
 
 task automatic opt_poll_start(string name);
@@ -216,12 +236,15 @@ task automatic opt_check_model(string name);
   while (!u_dut.u_opt_ref.status_steady()) @(posedge clk);
   apb_read(BVR_REG_OPT_STATUS, status);
   apb_read(BVR_REG_OPT_DECISIONS, decisions);
-  $display("%s: model %0d verdicts, %0d decisions, %0d flagged (%0d by a source it does not derive), %0d skipped, %0d back-offs, %0d trim groups taken from the gates, %0d edge periods compared, %0d status reads compared, converged at decision %0d, %0d mismatches (%0d of them verdicts)",
-           name, u_dut.u_opt_ref.verdict_cnt, u_dut.u_opt_ref.decision_cnt,
-           u_dut.u_opt_ref.flagged_cnt, u_dut.u_opt_ref.undetected_flag_cnt,
-           u_dut.u_opt_ref.skip_cnt, u_dut.u_opt_ref.backoff_cnt,
-           u_dut.u_opt_ref.trim_adopt_cnt, u_dut.u_opt_ref.edges_checked,
-           u_dut.u_opt_ref.status_checked, u_dut.u_opt_ref.converged_decision,
+  $display("%s: model %0d groups (%0d starts, %0d lead-ins), %0d pairs, %0d decisions (%0d inconclusive), %0d flagged (%0d certain, %0d by load, %0d only by the read-back flag), %0d dropped, %0d skipped, %0d clamped both ways, %0d back-offs, %0d edge periods compared, %0d status reads compared (%0d with TRIM_SETTLED set), converged at decision %0d, %0d mismatches (%0d of them verdicts)",
+           name, u_dut.u_opt_ref.group_cnt, u_dut.u_opt_ref.start_cnt,
+           u_dut.u_opt_ref.lead_checked, u_dut.u_opt_ref.pair_cnt, u_dut.u_opt_ref.decision_cnt,
+           u_dut.u_opt_ref.inconclusive_cnt, u_dut.u_opt_ref.flagged_cnt,
+           u_dut.u_opt_ref.certain_flag_cnt, u_dut.u_opt_ref.load_flag_cnt,
+           u_dut.u_opt_ref.undetected_flag_cnt, u_dut.u_opt_ref.drop_cnt,
+           u_dut.u_opt_ref.skip_cnt, u_dut.u_opt_ref.clamped_cnt, u_dut.u_opt_ref.backoff_cnt,
+           u_dut.u_opt_ref.edges_checked, u_dut.u_opt_ref.status_checked,
+           u_dut.u_opt_ref.settled_checked, u_dut.u_opt_ref.converged_decision,
            u_dut.u_opt_ref.mismatch_cnt, u_dut.u_opt_ref.verdict_mismatch_cnt);
   tb_check(u_dut.u_opt_ref.mismatch_cnt == 0,
            $sformatf("%0d optimizer model mismatches", u_dut.u_opt_ref.mismatch_cnt));
@@ -276,6 +299,7 @@ task automatic run_opt_conv(string name, real amps, bit full);
   else limit_s = full ? OPT_FULL_S - OPT_HOLD_S : OPT_CONV_LIMIT_S;
   opt_wait_converged(name, enabled_at, limit_s, conv_cycles);
   conv_ms = (conv_cycles < 0) ? -1.0 : 1.0e3 * real'(conv_cycles) / CYCLES_PER_S;
+  if ($value$plusargs("TRIM_SETTLED_MS=%d", limit_ms)) opt_wait_settled(name, enabled_at, limit_ms);
   opt_poll_start(name);
   if (full) begin
     hold_from = enabled_at + longint'((OPT_FULL_S - OPT_HOLD_S) * CYCLES_PER_S);

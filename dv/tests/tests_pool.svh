@@ -500,9 +500,9 @@ task automatic test_opt_dt_cmd_first();
   do begin
     wait_periods(64);
     apb_read(BVR_REG_OPT_DECISIONS, data);
-  end while (data[15:0] < DECISIONS && cycle_count < limit);
+  end while (int'(data[15:0]) < DECISIONS && cycle_count < limit);
   $display("RESULT %s: %0d decisions from DT_CMD written before OPT_EN", name, data[15:0]);
-  tb_check(data[15:0] >= DECISIONS, $sformatf("%s: only %0d decisions", name, data[15:0]));
+  tb_check(int'(data[15:0]) >= DECISIONS, $sformatf("%s: only %0d decisions", name, data[15:0]));
   check_no_fault(0, name);
   pool_finish(name);
 endtask
