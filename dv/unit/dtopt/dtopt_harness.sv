@@ -673,6 +673,7 @@ module dtopt_harness
       "dtopt_converge":      test_converge();
       "dtopt_freeze":        test_freeze();
       "dtopt_pairs":         test_pairs();
+      "dtopt_converge_pairs": test_converge_pairs();
       "dtopt_rerun":         test_rerun();
       "dtopt_drop":          test_drop();
       "dtopt_trim_step":     test_trim_step();

@@ -492,8 +492,8 @@ package dtopt_pkg;
         grp.down    = !grp.down;
         grp.moved   = 0;
         groups[slot] = grp;
-        if (is_common && grp.conv && groups[slot^1].conv && !groups[slot^1].fresh) common[rail] = 0;
         advance(rail);
+        if (is_common && grp.conv && groups[slot^1].conv && !groups[slot^1].fresh) common[rail] = 0;
         skips++;
         return;
       end

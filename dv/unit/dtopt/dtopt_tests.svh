@@ -110,6 +110,16 @@ task automatic test_converge();
 endtask
 
 // ---------------------------------------------------------------------------
+// Convergence with two pairs per decision
+// ---------------------------------------------------------------------------
+task automatic test_converge_pairs();
+  cfg.pairs = 2;
+  test_converge();
+  if (int'(decisions) >= group_codes.size() / 2)
+    fail($sformatf("%0d decisions for %0d groups", decisions, group_codes.size()));
+endtask
+
+// ---------------------------------------------------------------------------
 // Flagged windows hold A and block new groups
 // ---------------------------------------------------------------------------
 // A flag while B is live replaces B by A, and the flagged group is run again
@@ -543,6 +553,9 @@ task automatic test_random();
   cfg.conv_r  = $urandom_range(1, 4);
   cfg.step_start = $urandom_range(1, 32);
   cfg.step_max   = $urandom_range(16, 96);
+  cfg.trim_max   = $urandom_range(0, 24);
+  cfg.pairs      = $urandom_range(0, 3);
+  for (int i = 0; i < 400; i++) flag_groups.push_back($urandom_range(0, 5) == 0);
   for (int e = 0; e < EDGES; e++) opt_point[e] = $urandom_range(20, 200);
   for (int r = 0; r < 2; r++)
     for (int k = 0; k < 4; k++) begin
@@ -572,6 +585,7 @@ task automatic test_random();
       6: cfg.rail_state[$urandom_range(0, RAILS - 1)] = ($urandom_range(0, 2) == 0) ? 3 : REGULATE;
       7: cfg.phase_on = 6'($urandom_range(1, 63));
       8: cfg.backoff = $urandom_range(0, 40);
+      9: cfg.pairs = $urandom_range(0, 3);
       default: ;
     endcase
     wait_periods($urandom_range(0, 6));
