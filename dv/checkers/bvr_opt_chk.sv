@@ -14,6 +14,7 @@ module bvr_opt_chk (
     input logic        bvr_pe_verdict_vld,
     input logic [ 1:0] bvr_pe_verdict,
     input logic        sw_dt_write,
+    input logic [11:0] backoff_edges,
     input logic        ref_group_end,
     input logic        ref_flagged
 );
@@ -38,15 +39,18 @@ module bvr_opt_chk (
   logic        hold_q;
   logic [ 1:0] verdict_q;
 
-  // Edges whose live value moved at this boundary, back-offs left out
+  // Edges whose live value moved at this boundary, back-offs left out. A
+  // back-off whose floor does not rise is named by the model.
   logic [11:0] moved;
 
   always_comb begin
     moved = '0;
     for (int p = 0; p < 6; p++) begin
-      moved[2*p] = period_q && !sw_dt_write && bvr_opt_dt_lh[p*8+:8] != lh_q[p*8+:8] &&
+      moved[2*p] = period_q && !sw_dt_write && !backoff_edges[2*p] &&
+                   bvr_opt_dt_lh[p*8+:8] != lh_q[p*8+:8] &&
                    bvr_opt_floor_lh[p*8+:8] == floor_lh_q[p*8+:8];
-      moved[2*p+1] = period_q && !sw_dt_write && bvr_opt_dt_hl[p*8+:8] != hl_q[p*8+:8] &&
+      moved[2*p+1] = period_q && !sw_dt_write && !backoff_edges[2*p+1] &&
+                     bvr_opt_dt_hl[p*8+:8] != hl_q[p*8+:8] &&
                      bvr_opt_floor_hl[p*8+:8] == floor_hl_q[p*8+:8];
     end
   end

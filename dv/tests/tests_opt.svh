@@ -248,6 +248,9 @@ task automatic opt_check_model(string name);
            u_dut.u_opt_ref.mismatch_cnt, u_dut.u_opt_ref.verdict_mismatch_cnt);
   tb_check(u_dut.u_opt_ref.mismatch_cnt == 0,
            $sformatf("%0d optimizer model mismatches", u_dut.u_opt_ref.mismatch_cnt));
+  $display("%s: model compared %0d PE_SUM and %0d PE_LOADC reads, %0d of the latter exact, worst %0d",
+           name, u_dut.u_opt_ref.sum_checked, u_dut.u_opt_ref.loadc_checked,
+           u_dut.u_opt_ref.loadc_exact, u_dut.u_opt_ref.loadc_worst);
   tb_check(u_dut.u_opt_ref.no_readback_cnt == 0,
            $sformatf("%0d verdicts without a PE_STATUS readback", u_dut.u_opt_ref.no_readback_cnt));
   tb_check(int'(decisions[15:0]) == u_dut.u_opt_ref.decision_cnt,

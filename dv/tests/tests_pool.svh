@@ -89,6 +89,7 @@ endtask
 
 task automatic pool_start_6p(string name, real amps);
   pool_require_model(name);
+  opt_status_clear(cycle_count);
   dist_start(amps);
   dist_read_config();
   opt_readback();
@@ -97,6 +98,7 @@ endtask
 // Rail A at 0.6 V and rail B at 1.0 V by default
 task automatic pool_start_4p2(string name, int mv_a, int mv_b, real amps_a, real amps_b);
   pool_require_model(name);
+  opt_status_clear(cycle_count);
   set_load(0, amps_a);
   set_load(1, amps_b);
   two_start(mv_a, mv_b);
@@ -110,23 +112,18 @@ endtask
 // Events in the settle periods of a group
 // -----------------------------------------------------------------------------
 // Each of the four settle periods gets one event in its own group: a phase
-// shed or add, a DT_CMD write of the group's A values, or rail B disabled.
-// The group must be flagged with V and OPT_DECISIONS left as they were.
+// shed or add, a DT_CMD write, or rail B disabled. The group must be flagged
+// with V and OPT_DECISIONS left as they were. A write to a phase of the group
+// would drop the decision, so the write goes to phase 5, shed beforehand.
 localparam int POOL_EV_SHED   = 0;
 localparam int POOL_EV_WRITE  = 1;
 localparam int POOL_EV_RAIL_B = 2;
 
 task automatic pool_settle_event(int kind, int k);
   logic [31:0] data;
-  int          a_lh;
-  int          a_hl;
   case (kind)
     POOL_EV_SHED: set_force_n(0, (k % 2 == 0) ? 5 : 0, 1'b0);
-    POOL_EV_WRITE: begin
-      a_lh = u_dut.u_opt_ref.set_a[2];
-      a_hl = u_dut.u_opt_ref.set_a[3];
-      apb_write(BVR_REG_DT_CMD + 12'd4, {16'd0, 8'(a_hl), 8'(a_lh)});
-    end
+    POOL_EV_WRITE: apb_write(BVR_REG_DT_CMD + 12'd20, {16'd0, 8'(100 + k), 8'(100 + k)});
     default: begin
       apb_read(BVR_REG_CTRL, data);
       data[1] = 1'b0;
@@ -168,6 +165,10 @@ task automatic run_opt_settle(string name, int kind);
     pool_rail_b_clamped();
   end else begin
     pool_start_6p(name, 30.0);
+  end
+  if (kind == POOL_EV_WRITE) begin
+    set_force_n(0, 5, 1'b0);
+    wait_periods(4);
   end
   dist_opt_enable();
   s       = pool_slot();
@@ -298,10 +299,12 @@ task automatic test_opt_load_linear();
 endtask
 
 // Rail A at 0.6 V and rail B at 1.0 V each turn round inside the group with
-// the same sign, each at 0.7 of the contrast limit on its own. Rail B's
-// floors hold every decision on rail A.
+// the same sign, each at 0.8 of the contrast limit on its own. A turn of
+// amplitude a puts the B windows' mean current a / 2 above the A windows'.
+// Phase-current noise is lowered so that neither rail alone reaches the
+// limit by chance. Rail B's floors hold every decision on rail A.
 task automatic test_opt_contrast_two();
-  localparam real SHARE = 0.7;
+  localparam real SHARE = 0.8;
   string       name = "opt_contrast_two";
   int          g0;
   bit          order;
@@ -315,8 +318,9 @@ task automatic test_opt_contrast_two();
   pool_rail_b_clamped();
   apb_read(BVR_REG_PE_CONTRAST, data);
   limit_w  = 1.0e-4 * real'(data[15:0]);
-  amount_a = SHARE * limit_w / 0.6;
-  amount_b = SHARE * limit_w / 1.0;
+  amount_a = 2.0 * SHARE * limit_w / 0.6;
+  amount_b = 2.0 * SHARE * limit_w / 1.0;
+  for (int p = 0; p < 6; p++) u_iph_adc.noise_lsb[p] = 0.3;
   $display("%s: contrast limit %.1f mW, turn of %.0f mA on rail A and %.0f mA on rail B", name,
            1.0e3 * limit_w, 1.0e3 * amount_a, 1.0e3 * amount_b);
   dist_opt_enable();
@@ -467,9 +471,11 @@ task automatic test_opt_floors_205();
   pool_start_6p(name, POOL_AMPS);
   for (int p = 0; p < 6; p++) apb_write(BVR_REG_FLOOR + 12'(4 * p), {16'd0, 8'd205, 8'd205});
   wait_periods(3);
+  // The floor writes flag the monitor window open at OPT_EN, and the
+  // optimizer waits for a clean window before its first clamp skip.
   strobes = dist_verdicts_seen;
   dist_opt_enable();
-  wait_periods(2 * DIST_OPT_SETTLE + 64);
+  wait_periods(3 * dist_w + 2 * DIST_OPT_SETTLE);
   apb_read(BVR_REG_OPT_STATUS, status);
   apb_read(BVR_REG_OPT_DECISIONS, data);
   $display("RESULT %s: OPT_STATUS 0x%08h, OPT_DECISIONS %0d, %0d group results", name, status,
