@@ -1334,7 +1334,22 @@ module bvr_opt_ref #(
     serve_rail = 0;
     last_end   = -1;
     cur_rail   = 0;
-    choose_group();
+    void'(build_group(0, GroupHl));
+    need_choose = 1'b1;
+  endfunction
+
+  // The first group, or the clamp skips before it, waits for a start
+  // opportunity: OPT_EN live and a rail that has settled in REGULATE.
+  bit need_choose;
+
+  function automatic void first_choice();
+    if (!need_choose || !opt_ctrl_live[0]) return;
+    for (int r = 0; r < RAILS; r++)
+      if (eligible(r) && switching_edges(r) != '0) begin
+        need_choose = 1'b0;
+        choose_group();
+        return;
+      end
   endfunction
 
   function automatic void reset_model();
@@ -1589,6 +1604,7 @@ module bvr_opt_ref #(
         sw_write_seen = sw_dt_write;
         sw_dt_write   = 1'b0;
         boundary_control();
+        first_choice();
         for (int e = 0; e < Edges; e++) a_dt[e][slot(period_idx)] = live[e];
         for (int r = 0; r < RAILS; r++) begin
           regulating[slot(period_idx)][r] = bvr_seq_state[r*2+:2] == BVR_RAIL_REGULATE;
@@ -1611,8 +1627,8 @@ module bvr_opt_ref #(
             if (est_busy && dec_started) abort_due = cycle_q;
             drop_cnt++;
             drop_decision();
-            choose_group();
-            b_from = -1;
+            need_choose = 1'b1;
+            b_from      = -1;
           end
         end
         if (bvr_err_vld_i[r] && bvr_seq_state[r*2+:2] == BVR_RAIL_REGULATE) begin
