@@ -93,6 +93,10 @@ task automatic pool_start_6p(string name, real amps);
   dist_start(amps);
   dist_read_config();
   opt_readback();
+
+  // The output and phase currents settle for a few hundred periods after
+  // soft start, and that drift alone can reach the load-contrast limit.
+  wait_periods(OPT_START_SETTLE);
 endtask
 
 // Rail A at 0.6 V and rail B at 1.0 V by default
