@@ -77,7 +77,6 @@ module bvr_opt_ref #(
   localparam longint StartDelay   = 5;
   localparam longint AbortSlack   = 8;
   localparam int     PoolMax      = 31;
-  localparam longint LoadcSlack   = 32;
   localparam longint CloseLag     = 100;
   localparam longint ReadbackWait = 4000;
   localparam longint StatusLag    = 320;
@@ -292,7 +291,8 @@ module bvr_opt_ref #(
   int     fe_out     [Channels];
   int     fe_queue   [Channels][$];
   bit     fe_tag     [Channels][$];
-  int     mid_sample [Phases];
+  int     mid_value  [Phases][$];
+  longint mid_time   [Phases][$];
 
   function automatic int median3(input int a, input int b, input int c);
     if ((a <= b && b <= c) || (c <= b && b <= a)) return b;
@@ -315,7 +315,12 @@ module bvr_opt_ref #(
     if (c >= BVR_FE_CH_VIN) begin
       fe_queue[c].push_back(value);
     end else if (mid) begin
-      mid_sample[c-BVR_FE_CH_IPH] = value;
+      mid_value[c-BVR_FE_CH_IPH].push_back(value);
+      mid_time[c-BVR_FE_CH_IPH].push_back(cycle_q);
+      if (mid_value[c-BVR_FE_CH_IPH].size() > 4) begin
+        void'(mid_value[c-BVR_FE_CH_IPH].pop_front());
+        void'(mid_time[c-BVR_FE_CH_IPH].pop_front());
+      end
     end
   endfunction
 
@@ -390,13 +395,20 @@ module bvr_opt_ref #(
     return mask;
   endfunction
 
-  // Rail current of the switching phases, from the latest mid-pulse samples
+  // Rail current of the phases switching in the boundary cycle, from each
+  // one's latest mid-pulse sample valid at least 3 cycles before it
+  function automatic longint mid_before(input int p, input longint limit);
+    for (int k = mid_value[p].size() - 1; k >= 0; k--)
+      if (mid_time[p][k] <= limit) return longint'(mid_value[p][k]);
+    return 0;
+  endfunction
+
   function automatic void take_irail();
     longint sum;
     for (int r = 0; r < RAILS; r++) begin
       sum = 0;
       for (int p = 0; p < Phases; p++)
-        if (rail_of(p) == r && bvr_seq_phase_on[p]) sum += longint'(mid_sample[p]);
+        if (rail_of(p) == r && bvr_seq_phase_on[p]) sum += mid_before(p, cycle_q - 3);
       irail[r][slot(period_idx)] = sum;
     end
   endfunction
@@ -595,9 +607,7 @@ module bvr_opt_ref #(
   longint      loadc_worst;
 
   // PE_SUM until the next first start clears it, PE_LOADC until the next
-  // result. The contrast read may differ from the model's by a few samples'
-  // worth of rail current, because the model's phase-current samples are
-  // timed from the ports and not from the design's pipeline.
+  // result
   function automatic void result_snoop();
     logic signed [31:0] value;
     if (!(bvr_psel_i && bvr_penable_i && bvr_pready_o && !bvr_pwrite_i && !bvr_pslverr_o)) return;
@@ -612,7 +622,7 @@ module bvr_opt_ref #(
       loadc_checked++;
       if (longint'(value) == shown_loadc) loadc_exact++;
       if (labs(longint'(value) - shown_loadc) > loadc_worst) loadc_worst = labs(longint'(value) - shown_loadc);
-      if (labs(longint'(value) - shown_loadc) > LoadcSlack * (longint'(vset_at[0][slot(period_idx)]) + 64'sd1))
+      if (longint'(value) != shown_loadc)
         mismatch($sformatf("PE_LOADC %0d, expected %0d", value, shown_loadc));
     end
   endfunction
@@ -1326,7 +1336,6 @@ module bvr_opt_ref #(
   int                 verdict_code;
   longint             close_at;
   longint             close_period;
-  longint             irail_at;
 
   function automatic void restart_all();
     for (int r = 0; r < 2; r++) restart_rail(r);
@@ -1423,7 +1432,6 @@ module bvr_opt_ref #(
     variance             = longint'(BVR_RESET_PE_VAR_INIT);
     verdict_open         = 1'b0;
     close_at             = -1;
-    irail_at             = -1;
     opt_en_q             = 1'b0;
     b_from               = -1;
     after_period         = -1;
@@ -1476,7 +1484,8 @@ module bvr_opt_ref #(
       for (int i = 0; i < 3; i++) fe_hist[c][i] = 0;
     end
     for (int p = 0; p < Phases; p++) begin
-      mid_sample[p]   = 0;
+      mid_value[p].delete();
+      mid_time[p].delete();
       ls_off_at[p]    = 0;
       hs_off_at[p]    = 0;
       cycle_period[p] = -1;
@@ -1612,7 +1621,7 @@ module bvr_opt_ref #(
         end
         close_at     = cycle_q + CloseLag;
         close_period = period_idx - 1;
-        irail_at     = cycle_q + 3;
+        take_irail();
       end
       apb_snoop();
 
@@ -1659,7 +1668,6 @@ module bvr_opt_ref #(
         while (fe_queue[BVR_FE_CH_VIN].size() > 0 && fe_queue[BVR_FE_CH_IIN].size() > 0)
           product_sum[slot(period_idx)] += longint'(fe_queue[BVR_FE_CH_VIN].pop_front()) *
                                            longint'(fe_queue[BVR_FE_CH_IIN].pop_front());
-        if (cycle_q == irail_at) take_irail();
       end
 
       // Shoot-through flags held for two samples count once per rising edge,

@@ -150,20 +150,26 @@ task automatic race_opt_enable();
   apb_write(BVR_REG_OPT_CTRL, {8'd64, 8'(RACE_STEP), 8'd4, 8'h01});
 endtask
 
-// Group start from PE_STATUS busy
-task automatic race_wait_busy(int max_periods, output int period);
-  logic [31:0] data;
-  int          limit;
+// Group begin, the start of W1's settle after the lead-in
+task automatic race_wait_begin(int max_periods, output int period);
+  int limit;
   limit = race_period + max_periods;
   forever begin
-    race_wait_cnt(4);
-    apb_read(BVR_REG_PE_STATUS, data);
-    if (data[BVR_PE_BUSY]) begin
+    @(negedge clk);
+    if (u_dut.bvr_pe_group_begin === 1'b1) begin
       period = race_period;
       return;
     end
-    if (race_period > limit) tb_fail($sformatf("estimator not busy within %0d periods", max_periods));
+    if (race_period > limit) tb_fail($sformatf("no group began within %0d periods", max_periods));
   end
+endtask
+
+// No group result up to a period
+task automatic race_expect_no_result(int count, int until_period, string what);
+  while (race_period <= until_period) @(posedge clk);
+  tb_check(race_verdicts == count,
+           $sformatf("%s: %0d group results after the decision was dropped", what,
+                     race_verdicts - count));
 endtask
 
 // B setting of the first group
@@ -220,15 +226,13 @@ task automatic race_expect_store(int hl_group, string what);
   end
 endtask
 
-// B is applied at the boundary although the writes flag A1, because the
-// current window there is B1. The group yields no decision.
+// The writes reach phases of the running group at the boundary where B is
+// due, so the decision is dropped there. A is kept, the writes win, and the
+// aborted group gives no result.
 task automatic test_race_store_b();
   int          start;
   int          b_period;
-  int          verdict_period;
-  int          verdict_cnt;
   int          count;
-  logic [31:0] status;
   logic [31:0] decisions0;
   logic [31:0] decisions1;
 
@@ -236,28 +240,19 @@ task automatic test_race_store_b();
   apb_read(BVR_REG_OPT_DECISIONS, decisions0);
   count = race_verdicts;
   race_opt_enable();
-  race_wait_busy(200, start);
+  race_wait_begin(400, start);
   b_period = start + race_g + race_w;
-  $display("[%0d] race_store_b: group starts in period %0d, B due at %0d", cycle_count, start,
+  $display("[%0d] race_store_b: group begins in period %0d, B due at %0d", cycle_count, start,
            b_period);
 
   // Writes meeting B
   race_store_writes(b_period);
   race_wait_at(b_period, 1, "B boundary");
   @(negedge clk);
-  race_expect_store(RACE_A - RACE_STEP, "boundary of B1's settle");
+  race_expect_store(RACE_A, "boundary of W2's settle");
 
-  // Verdict and decision count
-  race_wait_verdict(count, 3 * (race_g + race_w) + 8, verdict_period, verdict_cnt, status);
-  $display("[%0d] race_store_b: verdict %0d in period %0d count %0d, PE_STATUS 0x%02h",
-           cycle_count, race_verdict_code, verdict_period, verdict_cnt, status[4:0]);
-  tb_check(verdict_period == start + 4 * (race_g + race_w) && verdict_cnt == 43,
-           $sformatf("verdict in period %0d count %0d, so the group did not start in period %0d",
-                     verdict_period, verdict_cnt, start));
-  tb_check(race_verdict_code == 2'd0 && status[BVR_PE_GROUP_FLAG],
-           $sformatf("group with a write in A1 gives verdict %0d, flag %0d", race_verdict_code,
-                     status[BVR_PE_GROUP_FLAG]));
-  wait_periods(2);
+  // No result and no decision
+  race_expect_no_result(count, start + 4 * (race_g + race_w) + 1, "race_store_b");
   apb_read(BVR_REG_OPT_DECISIONS, decisions1);
   tb_check(decisions1[15:0] == decisions0[15:0],
            $sformatf("OPT_DECISIONS moves from %0d to %0d", decisions0[15:0], decisions1[15:0]));
@@ -265,14 +260,12 @@ task automatic test_race_store_b();
   check_no_fault(0, "store writes at B");
 endtask
 
-// Writes in the last period of B2, meeting the restore of A
+// Writes in the last period of W3, meeting the restore of A. They drop the
+// decision at that boundary, and the aborted group gives no result.
 task automatic test_race_store_a();
   int          b_period;
   int          a_period;
-  int          verdict_period;
-  int          verdict_cnt;
   int          count;
-  logic [31:0] status;
   logic [31:0] decisions0;
   logic [31:0] decisions1;
 
@@ -292,17 +285,8 @@ task automatic test_race_store_a();
   @(negedge clk);
   race_expect_store(RACE_A, "boundary of A2's settle");
 
-  // Verdict and decision count
-  race_wait_verdict(count, race_g + race_w + 8, verdict_period, verdict_cnt, status);
-  $display("[%0d] race_store_a: verdict %0d in period %0d count %0d, PE_STATUS 0x%02h",
-           cycle_count, race_verdict_code, verdict_period, verdict_cnt, status[4:0]);
-  tb_check(verdict_period == a_period + race_g + race_w && verdict_cnt == 43,
-           $sformatf("verdict in period %0d count %0d, expected period %0d count 43", verdict_period,
-                     verdict_cnt, a_period + race_g + race_w));
-  tb_check(race_verdict_code == 2'd0 && status[BVR_PE_GROUP_FLAG],
-           $sformatf("group with a write in B2 gives verdict %0d, flag %0d", race_verdict_code,
-                     status[BVR_PE_GROUP_FLAG]));
-  wait_periods(2);
+  // No result and no decision
+  race_expect_no_result(count, a_period + race_g + race_w + 1, "race_store_a");
   apb_read(BVR_REG_OPT_DECISIONS, decisions1);
   tb_check(decisions1[15:0] == decisions0[15:0],
            $sformatf("OPT_DECISIONS moves from %0d to %0d", decisions0[15:0], decisions1[15:0]));
@@ -597,15 +581,14 @@ task automatic race_read_var(output longint value);
   value = {18'd0, high[13:0], low};
 endtask
 
-// B setting of the next group. Moves within eight periods of a verdict are
-// accepted moves.
+// First B setting of the next group, from the estimator's apply strobe
 task automatic race_wait_next_b(int after_period, int max_periods, output int period);
   int limit;
   limit = race_period + max_periods;
   forever begin
-    @(posedge clk);
-    if (race_move_period >= after_period + 8 && race_move_cnt == 1) begin
-      period = race_move_period;
+    @(negedge clk);
+    if (race_period > after_period && u_dut.bvr_pe_apply_b === 1'b1) begin
+      period = race_period;
       return;
     end
     if (race_period > limit) tb_fail($sformatf("no B setting within %0d periods", max_periods));
@@ -755,7 +738,7 @@ task automatic race_var_reload(string name, int offset);
   done = 0;
   for (int group = 0; group < RACE_GROUPS && done == 0; group++) begin
     if (group > 0) race_wait_next_b(verdict_period, 400, b_period);
-    reload_period = b_period + offset;
+    reload_period = (u_dut.bvr_pe_order ? b_period : b_period - (race_g + race_w)) + offset;
     count         = race_verdicts;
     race_wait_at(reload_period - 1, 100, "reload write");
     apb_write(BVR_REG_PE_VAR_INIT, 32'd0);
@@ -768,7 +751,7 @@ task automatic race_var_reload(string name, int offset);
       tb_check(prior == longint'(BVR_RESET_PE_VAR_INIT),
                $sformatf("V reads 0x%0h before the reload went live", prior));
 
-    race_wait_verdict(count, 3 * (race_g + race_w) + 8, verdict_period, verdict_cnt, status);
+    race_wait_verdict(count, 4 * (race_g + race_w) + 8, verdict_period, verdict_cnt, status);
     apb_read(BVR_REG_PE_DP, dp);
     wait_periods(1);
     race_read_var(value);
@@ -779,8 +762,11 @@ task automatic race_var_reload(string name, int offset);
       tb_check(value == 0, $sformatf("V reads 0x%0h after a flagged group", value));
       continue;
     end
-    tb_check(race_verdict_code == (($signed(dp) < 0) ? 2'd1 : ($signed(dp) > 0) ? 2'd2 : 2'd0),
-             $sformatf("verdict %0d with dP %0d against V of 0", race_verdict_code, $signed(dp)));
+    // A group that completes no pair runs no test, and the model checks the
+    // verdict of one that does
+    if (!status[BVR_PE_PAIR])
+      tb_check(race_verdict_code == 2'd0,
+               $sformatf("verdict %0d from a group that completed no pair", race_verdict_code));
     tb_check(value == race_model_variance(),
              $sformatf("V reads 0x%0h, model 0x%0h", value, race_model_variance()));
     done++;
@@ -793,14 +779,14 @@ task automatic race_var_reload(string name, int offset);
   check_no_fault(0, name);
 endtask
 
-// Reload live in B1
+// Reload live in W2's accumulation
 task automatic test_race_var_group();
-  race_var_reload("race_var_group", RACE_SETTLE + 4);
+  race_var_reload("race_var_group", 2 * RACE_SETTLE + 32 * (RACE_WIN + 1) + 4);
 endtask
 
-// Reload live at the boundary that ends A2
+// Reload live at the boundary that ends W4
 task automatic test_race_var_end();
-  race_var_reload("race_var_end", 3 * (RACE_SETTLE + 32 * (RACE_WIN + 1)));
+  race_var_reload("race_var_end", 4 * (RACE_SETTLE + 32 * (RACE_WIN + 1)));
 endtask
 
 // -----------------------------------------------------------------------------
