@@ -132,6 +132,10 @@ task automatic pool_settle_event(int kind, int k);
       apb_read(BVR_REG_CTRL, data);
       data[1] = 1'b0;
       apb_write(BVR_REG_CTRL, data);
+
+      // The load model keeps drawing its current from a stopped rail, so
+      // it is removed to leave the output charged, as a real load would.
+      set_load(1, 0.0);
     end
   endcase
 endtask
@@ -149,6 +153,7 @@ task automatic pool_rail_b_restart(string name);
   data[1] = 1'b1;
   apb_write(BVR_REG_CTRL, data);
   two_wait_regulate(2'b10, 1000);
+  set_load(1, 5.0);
   wait_periods(2 * DIST_OPT_SETTLE);
   check_no_fault(1, name);
 endtask

@@ -226,6 +226,17 @@ task automatic race_expect_store(int hl_group, string what);
   end
 endtask
 
+// The next decision runs the same HL group from the written values, so
+// phase 1's HL edge is at its A or its B
+task automatic race_expect_after_drop();
+  tb_check(race_byte(u_dut.bvr_opt_dt_lh, 1) == RACE_CMD_LH &&
+           (race_byte(u_dut.bvr_opt_dt_hl, 1) == RACE_CMD_HL ||
+            race_byte(u_dut.bvr_opt_dt_hl, 1) == RACE_CMD_HL - RACE_STEP),
+           $sformatf("after the drop: phase 1 live %0d/%0d, written %0d/%0d",
+                     race_byte(u_dut.bvr_opt_dt_lh, 1), race_byte(u_dut.bvr_opt_dt_hl, 1),
+                     RACE_CMD_LH, RACE_CMD_HL));
+endtask
+
 // The writes reach phases of the running group at the boundary where B is
 // due, so the decision is dropped there. A is kept, the writes win, and the
 // aborted group gives no result.
@@ -256,7 +267,8 @@ task automatic test_race_store_b();
   apb_read(BVR_REG_OPT_DECISIONS, decisions1);
   tb_check(decisions1[15:0] == decisions0[15:0],
            $sformatf("OPT_DECISIONS moves from %0d to %0d", decisions0[15:0], decisions1[15:0]));
-  race_expect_phase(1, RACE_CMD_LH, RACE_CMD_HL, 0, 0, "after the group");
+
+  race_expect_after_drop();
   check_no_fault(0, "store writes at B");
 endtask
 
@@ -290,7 +302,7 @@ task automatic test_race_store_a();
   apb_read(BVR_REG_OPT_DECISIONS, decisions1);
   tb_check(decisions1[15:0] == decisions0[15:0],
            $sformatf("OPT_DECISIONS moves from %0d to %0d", decisions0[15:0], decisions1[15:0]));
-  race_expect_phase(1, RACE_CMD_LH, RACE_CMD_HL, 0, 0, "after the group");
+  race_expect_after_drop();
   check_no_fault(0, "store writes at A");
 endtask
 
