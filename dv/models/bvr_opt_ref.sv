@@ -291,7 +291,8 @@ module bvr_opt_ref #(
   int     fe_out     [Channels];
   int     fe_queue   [Channels][$];
   bit     fe_tag     [Channels][$];
-  int     mid_sample [Phases];
+  int     mid_value  [Phases][$];
+  longint mid_time   [Phases][$];
 
   function automatic int median3(input int a, input int b, input int c);
     if ((a <= b && b <= c) || (c <= b && b <= a)) return b;
@@ -314,7 +315,12 @@ module bvr_opt_ref #(
     if (c >= BVR_FE_CH_VIN) begin
       fe_queue[c].push_back(value);
     end else if (mid) begin
-      mid_sample[c-BVR_FE_CH_IPH] = value;
+      mid_value[c-BVR_FE_CH_IPH].push_back(value);
+      mid_time[c-BVR_FE_CH_IPH].push_back(cycle_q);
+      if (mid_value[c-BVR_FE_CH_IPH].size() > 4) begin
+        void'(mid_value[c-BVR_FE_CH_IPH].pop_front());
+        void'(mid_time[c-BVR_FE_CH_IPH].pop_front());
+      end
     end
   endfunction
 
@@ -389,13 +395,20 @@ module bvr_opt_ref #(
     return mask;
   endfunction
 
-  // Rail current of the switching phases, from the latest mid-pulse samples
+  // Rail current of the phases switching in the boundary cycle, from each
+  // one's latest mid-pulse sample valid at least 3 cycles before it
+  function automatic longint mid_before(input int p, input longint limit);
+    for (int k = mid_value[p].size() - 1; k >= 0; k--)
+      if (mid_time[p][k] <= limit) return longint'(mid_value[p][k]);
+    return 0;
+  endfunction
+
   function automatic void take_irail();
     longint sum;
     for (int r = 0; r < RAILS; r++) begin
       sum = 0;
       for (int p = 0; p < Phases; p++)
-        if (rail_of(p) == r && bvr_seq_phase_on[p]) sum += longint'(mid_sample[p]);
+        if (rail_of(p) == r && bvr_seq_phase_on[p]) sum += mid_before(p, cycle_q - 3);
       irail[r][slot(period_idx)] = sum;
     end
   endfunction
@@ -590,10 +603,11 @@ module bvr_opt_ref #(
   bit          shown_valid;
   int          sum_checked;
   int          loadc_checked;
+  int          loadc_exact;
+  longint      loadc_worst;
 
   // PE_SUM until the next first start clears it, PE_LOADC until the next
-  // result. The contrast read must equal the model's with the rail-current
-  // sums aligned as specified.
+  // result
   function automatic void result_snoop();
     logic signed [31:0] value;
     if (!(bvr_psel_i && bvr_penable_i && bvr_pready_o && !bvr_pwrite_i && !bvr_pslverr_o)) return;
@@ -606,6 +620,8 @@ module bvr_opt_ref #(
     end
     if (bvr_paddr_i == BVR_REG_PE_LOADC) begin
       loadc_checked++;
+      if (longint'(value) == shown_loadc) loadc_exact++;
+      if (labs(longint'(value) - shown_loadc) > loadc_worst) loadc_worst = labs(longint'(value) - shown_loadc);
       if (longint'(value) != shown_loadc)
         mismatch($sformatf("PE_LOADC %0d, expected %0d", value, shown_loadc));
     end
@@ -1111,9 +1127,10 @@ module bvr_opt_ref #(
     end
 
     if (trace)
-      $display("[%0d] bvr_opt_ref: %s %s pair %0d A %p B %p flag %0d (%s) dP %0d pooled %0d over %0d, verdict %0d, step %0d %s",
+      $display("[%0d] bvr_opt_ref: %s %s pair %0d A %p B %p flag %0d (%s) C %0d (%0d, %0d) dP %0d pooled %0d over %0d, verdict %0d, step %0d %s",
                cycle_q, group_name(cur_code), (cur_order == OrderAbba) ? "A-B-B-A" : "B-A-A-B",
-               cur_pair, set_a, set_b, flag, why, dp, pooled_sum, pooled_n, verdict,
+               cur_pair, set_a, set_b, flag, why, last_contrast, rail_contrast[0],
+               rail_contrast[1], dp, pooled_sum, pooled_n, verdict,
                groups[cur_rail][cur_code].step,
                groups[cur_rail][cur_code].shorter ? "shorter" : "longer");
 
@@ -1268,6 +1285,7 @@ module bvr_opt_ref #(
       end
       backoff_from[p] = n + 1;
       hold_from[p]    = stop;
+      backoff_mask   |= backed;
       backoff_cnt++;
       any = 1'b1;
       if (trace)
@@ -1318,7 +1336,6 @@ module bvr_opt_ref #(
   int                 verdict_code;
   longint             close_at;
   longint             close_period;
-  longint             irail_at;
 
   function automatic void restart_all();
     for (int r = 0; r < 2; r++) restart_rail(r);
@@ -1327,6 +1344,21 @@ module bvr_opt_ref #(
     last_end   = -1;
     cur_rail   = 0;
     void'(build_group(0, GroupHl));
+    need_choose = 1'b1;
+  endfunction
+
+  // The first group, or the clamp skips before it, waits for a start
+  // opportunity: OPT_EN live and a rail that has settled in REGULATE.
+  bit need_choose;
+
+  function automatic void first_choice();
+    if (!need_choose || !opt_ctrl_live[0]) return;
+    for (int r = 0; r < RAILS; r++)
+      if (eligible(r) && switching_edges(r) != '0) begin
+        need_choose = 1'b0;
+        choose_group();
+        return;
+      end
   endfunction
 
   function automatic void reset_model();
@@ -1400,7 +1432,6 @@ module bvr_opt_ref #(
     variance             = longint'(BVR_RESET_PE_VAR_INIT);
     verdict_open         = 1'b0;
     close_at             = -1;
-    irail_at             = -1;
     opt_en_q             = 1'b0;
     b_from               = -1;
     after_period         = -1;
@@ -1418,6 +1449,8 @@ module bvr_opt_ref #(
     shown_valid          = 1'b0;
     sum_checked          = 0;
     loadc_checked        = 0;
+    loadc_exact          = 0;
+    loadc_worst          = 0;
     begin_due            = -1;
     began_at             = -1;
     abort_due            = -1;
@@ -1451,7 +1484,8 @@ module bvr_opt_ref #(
       for (int i = 0; i < 3; i++) fe_hist[c][i] = 0;
     end
     for (int p = 0; p < Phases; p++) begin
-      mid_sample[p]   = 0;
+      mid_value[p].delete();
+      mid_time[p].delete();
       ls_off_at[p]    = 0;
       hs_off_at[p]    = 0;
       cycle_period[p] = -1;
@@ -1535,6 +1569,8 @@ module bvr_opt_ref #(
   endfunction
 
   bit [11:0] written;
+  bit [11:0] backoff_mask;
+  bit [11:0] chk_backoff;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1571,11 +1607,13 @@ module bvr_opt_ref #(
         end else if (written != '0 && !dec_started) begin
           void'(build_group(cur_rail, cur_code));
         end
+        backoff_mask = '0;
         if (period_idx > 0) apply_shoot(period_idx - 1);
         if (sw_dt_write) flag_event("dead-time write going live");
         sw_write_seen = sw_dt_write;
         sw_dt_write   = 1'b0;
         boundary_control();
+        first_choice();
         for (int e = 0; e < Edges; e++) a_dt[e][slot(period_idx)] = live[e];
         for (int r = 0; r < RAILS; r++) begin
           regulating[slot(period_idx)][r] = bvr_seq_state[r*2+:2] == BVR_RAIL_REGULATE;
@@ -1583,7 +1621,7 @@ module bvr_opt_ref #(
         end
         close_at     = cycle_q + CloseLag;
         close_period = period_idx - 1;
-        irail_at     = cycle_q + 3;
+        take_irail();
       end
       apb_snoop();
 
@@ -1598,8 +1636,8 @@ module bvr_opt_ref #(
             if (est_busy && dec_started) abort_due = cycle_q;
             drop_cnt++;
             drop_decision();
-            choose_group();
-            b_from = -1;
+            need_choose = 1'b1;
+            b_from      = -1;
           end
         end
         if (bvr_err_vld_i[r] && bvr_seq_state[r*2+:2] == BVR_RAIL_REGULATE) begin
@@ -1630,7 +1668,6 @@ module bvr_opt_ref #(
         while (fe_queue[BVR_FE_CH_VIN].size() > 0 && fe_queue[BVR_FE_CH_IIN].size() > 0)
           product_sum[slot(period_idx)] += longint'(fe_queue[BVR_FE_CH_VIN].pop_front()) *
                                            longint'(fe_queue[BVR_FE_CH_IIN].pop_front());
-        if (cycle_q == irail_at) take_irail();
       end
 
       // Shoot-through flags held for two samples count once per rising edge,
@@ -1732,10 +1769,12 @@ module bvr_opt_ref #(
     if (!rst_n) begin
       chk_group_end <= 1'b0;
       chk_flagged   <= 1'b0;
+      chk_backoff   <= '0;
       chk_sw_write <= 1'b0;
     end else begin
       chk_group_end <= enabled && ref_group_end;
       chk_flagged   <= ref_flagged;
+      chk_backoff   <= bvr_dpwm_period ? backoff_mask : '0;
       chk_sw_write <= sw_dt_write || (bvr_dpwm_period && sw_write_seen);
     end
   end
@@ -1756,6 +1795,7 @@ module bvr_opt_ref #(
       .bvr_pe_verdict    (bvr_pe_verdict),
       .sw_dt_write       (chk_sw_write),
       .ref_group_end     (chk_group_end),
+      .backoff_edges     (chk_backoff),
       .ref_flagged       (chk_flagged)
   );
 
