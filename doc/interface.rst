@@ -364,10 +364,42 @@ rail is not running, an armed commit is copied at once. The ``COMMIT`` bit reads
 copied if they land before the copy, so software should wait for the bit to
 clear before writing the bank again.
 
-The reset bank regulates the six-phase rail at 0.8 V. Its design script
-(``dv/models/comp_design.py``, run by hand and not by any make target) gives a
-crossover near 175 kHz and a phase margin near 52 degrees on an averaged plant
-model.
+A commit that arms while the rail is stopped is therefore live before the rail
+starts again, and the preset of section 6.4 is formed with the new ``SHIFT``.
+
+Each rail resets to a bank designed for its full phase count in its build. The
+rail count and rail index select it, so the six-phase rail, rail A (four
+phases) and rail B (two phases) of the 4+2 build each start with their own
+bank. The banks are a constant table generated with their design script
+(``rtl/include/bvr_coef_gen.py``, run by hand and not by any make target).
+The script models the rail as sampled once per phase slot, with 150 nH per
+phase, 1.5 mF and 0.1 mOhm of ESR on the output, a 5 V input, a 0.8 V output,
+the error scaling of section 5.2 and 330 ns from the error request to the
+high-side edge that a duty change moves. Each bank has an integrator and a
+complex pole pair on the ``2^-SHIFT`` grid and two real zeros. The script
+keeps the banks with at least 50 degrees of phase margin and 6 dB of gain
+margin that stay stable at the soft-start gain (section 5.2), follow the
+soft-start ramp of 1 mV per period at that gain within 20 error codes, and
+hold a load step of 5 A per phase within 24 mV in a time-domain model of the
+phases. Of these it takes the bank that moves the duty least for an error code toggling
+at the sample rate, and within 10 % of that the one with the strongest
+integral term.
+
+The table below gives the reset banks and their figures on that model. The
+duty moves are in ticks for one error code at full phase count: the move at
+once (B0), the amplitude for a code toggling at the sample rate, and the
+integral term's move per sample.
+
+========  ======  =====  ======  ==  ===  ==  =====  =========  ======  ======  =====  ========  ========
+Rail      B0      B1     B2      A1  A2   A3  SHIFT  Crossover  Phase   Gain    Move   Toggling  Integral
+                                                                margin  margin
+========  ======  =====  ======  ==  ===  ==  =====  =========  ======  ======  =====  ========  ========
+6 phases  -8950   17391  -8449   10  -9   3   2      109 kHz    51 deg  7.8 dB  140    84        0.50
+4 phases  -13351  26068  -12724  42  -38  12  4      85 kHz     51 deg  6.5 dB  52     30        0.22
+2 phases  -12743  24202  -11488  19  -17  6   3      55 kHz     51 deg  6.0 dB  100    61        0.60
+========  ======  =====  ======  ==  ===  ==  =====  =========  ======  ======  =====  ========  ========
+
+Software can load any other bank through the shadow registers.
 
 6.4 Preset
 ----------
@@ -872,10 +904,10 @@ Address     Name              Access  Reset        Fields
 +0x04       SHED              RW      0x400000     [2:0] FORCE_N, [8] AUTO, [23:16] DWELL periods
 +0x08       SHED_THR          RW      0x00640096   [9:0] ADD_THR, [25:16] SHED_THR (100 mA)
 +0x0C       ERR_BAND          RW      0x0A         [7:0] error band in codes
-+0x10       COEF01            RW      0x7E9CBF87   [15:0] B0, [31:16] B1
-+0x14       COEF23            RW      0x0003C1D9   [15:0] B2, [31:16] A1
-+0x18       COEF45            RW      0x0000FFFF   [15:0] A2, [31:16] A3
-+0x1C       COEF_SHIFT        RW      0x1          [4:0] SHIFT
++0x10       COEF01            RW      bank         [15:0] B0, [31:16] B1
++0x14       COEF23            RW      bank         [15:0] B2, [31:16] A1
++0x18       COEF45            RW      bank         [15:0] A2, [31:16] A3
++0x1C       COEF_SHIFT        RW      bank         [4:0] SHIFT
 +0x20       BAND_THR01        RW      0x015E0096   [12:0] THR1, [28:16] THR2 (100 mA)
 +0x24       BAND_THR2H        RW      0x00140258   [12:0] THR3, [28:16] HYST
 +0x28       DUTY              RO      0            [13:0] duty command, [17:16] load band
@@ -900,8 +932,16 @@ Address     Name              Access  Reset        Fields
 0x334 + 4p  SHOOT_CNT         RO      0            [15:0] shoot-through events of phase p
 ==========  ================  ======  ===========  ==============================================
 
-The coefficient reset values are the six-phase bank of section 6.3, used by
-every rail of both builds.
+The coefficient registers of each rail reset to the bank of section 6.3 for
+the rail's full phase count, with the words listed below.
+
+==========================  ==========  ==========  ==========  ==========
+Rail                        COEF01      COEF23      COEF45      COEF_SHIFT
+==========================  ==========  ==========  ==========  ==========
+Six-phase build             0x43EFDD0A  0x000ADEFF  0x0003FFF7  0x2
+4+2 build, rail A           0x65D4CBD9  0x002ACE4C  0x000CFFDA  0x4
+4+2 build, rail B           0x5E8ACE39  0x0013D320  0x0006FFEF  0x3
+==========================  ==========  ==========  ==========  ==========
 
 13. Reset
 =========

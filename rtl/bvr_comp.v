@@ -51,10 +51,6 @@ module bvr_comp #(
   localparam [TERM_W-1:0] TERM_A3U3 = 3'd4;
   localparam [TERM_W-1:0] TERM_LAST = TERM_A3U3;
 
-  localparam [BANK_W-1:0] BANK_RESET = {
-    BVR_RST_A3, BVR_RST_A2, BVR_RST_A1, BVR_RST_B2, BVR_RST_B1, BVR_RST_B0
-  };
-
   // ---------------------------------------------------------------------------
   // Per-rail state, flattened for the shared datapath
   // ---------------------------------------------------------------------------
@@ -368,14 +364,18 @@ module bvr_comp #(
         end
       end
 
+      // Reset bank of the rail's full phase count
+      localparam [BVR_RST_BANK_W-1:0] RESET_BANK = (RAILS == 1) ? BVR_RST_BANK_6P :
+                                                   (g == 0) ? BVR_RST_BANK_4P : BVR_RST_BANK_2P;
+
       // Live bank: copied at the start of the partial sum, or at once while
       // the rail is stopped, because its partial sum is then zero in any bank.
       wire copy = bvr_regs_commit_i[g] & ~done_q & (run ? duty_vld_q : 1'b1);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          coef_q  <= BANK_RESET;
-          shift_q <= BVR_RST_SHIFT;
+          coef_q  <= RESET_BANK[BANK_W-1:0];
+          shift_q <= RESET_BANK[BANK_W+:BVR_SHIFT_W];
           done_q  <= 1'b0;
         end else begin
           if (copy) begin

@@ -382,7 +382,8 @@ module bvr_regs #(
   generate
     for (g = 0; g < RAILS; g = g + 1) begin : g_rail
       bvr_regs_rail #(
-          .RAIL(g)
+          .RAILS(RAILS),
+          .RAIL (g)
       ) u_rail (
           .clk             (clk),
           .rst_n           (rst_n),

@@ -3,7 +3,8 @@
 // =============================================================================
 
 module bvr_regs_rail #(
-    parameter integer RAIL = 0
+    parameter integer RAILS = 1,
+    parameter integer RAIL  = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -65,6 +66,10 @@ module bvr_regs_rail #(
   localparam integer R_COEF45 = COEF_BASE + 2;
   localparam integer R_SHIFT = COEF_BASE + 3;
 
+  // Reset bank of the rail's full phase count
+  localparam [BVR_RST_BANK_W-1:0] RESET_BANK = (RAILS == 1) ? BVR_RST_BANK_6P :
+                                               (RAIL == 0) ? BVR_RST_BANK_4P : BVR_RST_BANK_2P;
+
   localparam [11:0] RAIL_BASE = BVR_REG_RAIL_BASE + BVR_REG_RAIL_STRIDE * RAIL[11:0];
   localparam [11:0] BAND_COUNT = BVR_BANDS[11:0];
   localparam [11:0] TABLE_FIRST = TABLE_BASE[11:0];
@@ -115,10 +120,10 @@ module bvr_regs_rail #(
         R_ERR_BAND:   word_reset = BVR_RESET_ERR_BAND;
         R_BAND_THR01: word_reset = BVR_RESET_BAND_THR01;
         R_BAND_THR2H: word_reset = BVR_RESET_BAND_THR2H;
-        R_COEF01:     word_reset = {BVR_RST_B1, BVR_RST_B0};
-        R_COEF23:     word_reset = {BVR_RST_A1, BVR_RST_B2};
-        R_COEF45:     word_reset = {BVR_RST_A3, BVR_RST_A2};
-        R_SHIFT:      word_reset = {27'd0, BVR_RST_SHIFT};
+        R_COEF01:     word_reset = RESET_BANK[0+:32];
+        R_COEF23:     word_reset = RESET_BANK[32+:32];
+        R_COEF45:     word_reset = RESET_BANK[64+:32];
+        R_SHIFT:      word_reset = {27'd0, RESET_BANK[96+:BVR_SHIFT_W]};
         default:      word_reset = BVR_RESET_DT_PAIR;
       endcase
     end

@@ -354,10 +354,18 @@
 #define BVR_SHED_RESET                0x00400000u
 #define BVR_SHED_THR_RESET            0x00640096u
 #define BVR_ERR_BAND_RESET            0x0000000Au
-#define BVR_COEF01_RESET              0x7E9CBF87u
-#define BVR_COEF23_RESET              0x0003C1D9u
-#define BVR_COEF45_RESET              0x0000FFFFu
-#define BVR_COEF_SHIFT_RESET          0x00000001u
+#define BVR_COEF01_RESET_6P           0x43EFDD0Au
+#define BVR_COEF23_RESET_6P           0x000ADEFFu
+#define BVR_COEF45_RESET_6P           0x0003FFF7u
+#define BVR_COEF_SHIFT_RESET_6P       0x00000002u
+#define BVR_COEF01_RESET_4P           0x65D4CBD9u
+#define BVR_COEF23_RESET_4P           0x002ACE4Cu
+#define BVR_COEF45_RESET_4P           0x000CFFDAu
+#define BVR_COEF_SHIFT_RESET_4P       0x00000004u
+#define BVR_COEF01_RESET_2P           0x5E8ACE39u
+#define BVR_COEF23_RESET_2P           0x0013D320u
+#define BVR_COEF45_RESET_2P           0x0006FFEFu
+#define BVR_COEF_SHIFT_RESET_2P       0x00000003u
 #define BVR_BAND_THR01_RESET          0x015E0096u
 #define BVR_BAND_THR2H_RESET          0x00140258u
 #define BVR_DT_LIVE_RESET             0x0000CDCDu
@@ -370,5 +378,14 @@
 #define BVR_PE_VAR_INIT_RESET         0x01000000u
 #define BVR_PE_LIMITS_RESET           0x00140008u
 #define BVR_LEARN_SEL_RESET           0x00000000u
+
+/* Coefficient reset words of a rail: the six-phase bank, or the four- and
+ * two-phase banks of rails 0 and 1 in the 4+2 build */
+#define BVR_COEF_RESET_SELECT(name, rails, rail) \
+  ((rails) == 1 ? name##_6P : ((rail) == 0 ? name##_4P : name##_2P))
+#define BVR_COEF01_RESET(rails, rail)      BVR_COEF_RESET_SELECT(BVR_COEF01_RESET, rails, rail)
+#define BVR_COEF23_RESET(rails, rail)      BVR_COEF_RESET_SELECT(BVR_COEF23_RESET, rails, rail)
+#define BVR_COEF45_RESET(rails, rail)      BVR_COEF_RESET_SELECT(BVR_COEF45_RESET, rails, rail)
+#define BVR_COEF_SHIFT_RESET(rails, rail)  BVR_COEF_RESET_SELECT(BVR_COEF_SHIFT_RESET, rails, rail)
 
 #endif /* BVR_REGS_H */

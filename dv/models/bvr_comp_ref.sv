@@ -135,15 +135,18 @@ module bvr_comp_ref #(
     return longint'($signed(value));
   endfunction
 
-  function automatic bank_t reset_bank();
+  // Reset bank of the rail's full phase count, as register words
+  function automatic logic [31:0] reset_word(input int rail, input int word);
+    logic [BVR_RST_BANK_W-1:0] bank;
+    bank = (RAILS == 1) ? BVR_RST_BANK_6P : (rail == 0) ? BVR_RST_BANK_4P : BVR_RST_BANK_2P;
+    if (word == 3) return {27'd0, bank[96+:5]};
+    return bank[word*32+:32];
+  endfunction
+
+  function automatic bank_t reset_bank(input int rail);
     bank_t b;
-    b.coef[0] = sext16(BVR_RST_B0);
-    b.coef[1] = sext16(BVR_RST_B1);
-    b.coef[2] = sext16(BVR_RST_B2);
-    b.coef[3] = sext16(BVR_RST_A1);
-    b.coef[4] = sext16(BVR_RST_A2);
-    b.coef[5] = sext16(BVR_RST_A3);
-    b.shift   = int'(BVR_RST_SHIFT);
+    for (int i = 0; i < 6; i++) b.coef[i] = sext16(16'(reset_word(rail, i / 2) >> (16 * (i % 2))));
+    b.shift = int'(reset_word(rail, 3));
     return b;
   endfunction
 
@@ -318,13 +321,10 @@ module bvr_comp_ref #(
       soft_shadow   = BVR_RESET_FE_ERR_CFG;
       soft_live     = soft_shadow;
       for (int r = 0; r < 2; r++) begin
-        live_bank[r]     = reset_bank();
+        live_bank[r]     = reset_bank(r);
         hyps[r].delete();
         pending[r].delete();
-        bank_reg[r][0]   = {BVR_RST_B1, BVR_RST_B0};
-        bank_reg[r][1]   = {BVR_RST_A1, BVR_RST_B2};
-        bank_reg[r][2]   = {BVR_RST_A3, BVR_RST_A2};
-        bank_reg[r][3]   = {27'd0, BVR_RST_SHIFT};
+        for (int i = 0; i < 4; i++) bank_reg[r][i] = reset_word(r, i);
         commit_state[r]  = 0;
         armed_outputs[r] = 0;
         req_open[r]      = 1'b0;

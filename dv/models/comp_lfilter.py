@@ -41,17 +41,18 @@ def to_signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-def reset_bank():
-    """Live-bank reset values as typed into the include file."""
+def reset_bank(name="6P"):
+    """Reset bank of one rail kind (6P, 4P or 2P) as generated into the
+    include file, in the order B0, B1, B2, A1, A2, A3, SHIFT."""
     text = open(RESET_VH).read()
-    fields = {}
-    for match in re.finditer(
-            r"localparam\s+\[(\d+):0\]\s+BVR_RST_(\w+)\s*=\s*(-?)(\d+)'(s?)([dh])([0-9a-fA-F_]+)", text):
-        msb, name, neg, width, _, radix, digits = match.groups()
-        value = int(digits.replace("_", ""), 16 if radix == "h" else 10)
-        value = -value if neg else value
-        fields[name] = to_signed(value, int(msb) + 1) if name != "SHIFT" else value & 31
-    return tuple(fields[k] for k in ("B0", "B1", "B2", "A1", "A2", "A3", "SHIFT"))
+    match = re.search(r"BVR_RST_BANK_%s\s*=\s*\{([^}]*)\}" % name, text)
+    values = []
+    for item in re.finditer(r"(-?)(\d+)'(s?)d(\d+)", match.group(1)):
+        neg, width, _, digits = item.groups()
+        value = -int(digits) if neg else int(digits)
+        values.append(to_signed(value, int(width)) if int(width) == COEF_W else value)
+    shift, coefs = values[0], values[1:][::-1]
+    return tuple(coefs) + (shift,)
 
 
 # -----------------------------------------------------------------------------
@@ -128,6 +129,11 @@ class Schedule:
         self.clamps = [(0, 64, 8192)]
         self.end = 0
 
+    def load_first(self):
+        """Bank 0 made live on every rail while stopped, because the one-rail
+        and two-rail devices reset rail 0 to different banks."""
+        self.arms += [(2, rail, 0) for rail in range(self.rails)]
+
     def add_bank(self, bank):
         self.banks.append(tuple(int(v) for v in bank))
         return len(self.banks) - 1
@@ -146,7 +152,7 @@ class Schedule:
         armed = [0] * rails
         shadow = [0] * rails
         done_q = [0] * rails
-        live = [self.banks[0]] * rails
+        live = [reset_bank("6P")] if rails == 1 else [reset_bank("4P"), reset_bank("2P")]
         hist = [RailModel() for _ in range(rails)]
         inflight = []            # dicts: rail, issue, vld, e, value
         pending = []
@@ -308,6 +314,7 @@ def periodic(start, count, gaps):
 # -----------------------------------------------------------------------------
 def case_basic():
     sched = Schedule(rails=1, seed=11)
+    sched.load_first()
     rng = sched.rng
     times = periodic(40, 700, (53, 53, 54))
     codes = smooth_error(rng, len(times))
@@ -339,6 +346,7 @@ def case_basic():
 
 def case_commit():
     sched = Schedule(rails=1, seed=12)
+    sched.load_first()
     rng = sched.rng
     ids = [sched.add_bank(bank) for bank in bank_variants()] + [0]
     times = periodic(40, 4 * 72 + 40, (53,))
@@ -364,6 +372,7 @@ def case_commit():
 
 def case_dual():
     sched = Schedule(rails=2, seed=13)
+    sched.load_first()
     rng = sched.rng
     ids = [sched.add_bank(bank) for bank in bank_variants()] + [0]
     times_a = periodic(40, 500, (80,))
@@ -451,6 +460,7 @@ def case_preset():
 def case_lfilter():
     """Unclamped run against floating point; returns the schedule."""
     sched = Schedule(rails=1, seed=14)
+    sched.load_first()
     rng = sched.rng
     bank = reset_bank()
     count = 1200

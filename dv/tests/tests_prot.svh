@@ -1249,13 +1249,13 @@ task automatic test_reg_reset();
     prot_expect_reg(rail_reg(r, BVR_RREG_SHED), 32'h0040_0000, $sformatf("SHED %0d", r));
     prot_expect_reg(rail_reg(r, BVR_RREG_SHED_THR), 32'h0064_0096, $sformatf("SHED_THR %0d", r));
     prot_expect_reg(rail_reg(r, BVR_RREG_ERR_BAND), 32'h0000_000A, $sformatf("ERR_BAND %0d", r));
-    prot_expect_reg(rail_reg(r, BVR_RREG_COEF01), {u_dut.u_comp_ref.BVR_RST_B1,
-                    u_dut.u_comp_ref.BVR_RST_B0}, $sformatf("COEF01 %0d", r));
-    prot_expect_reg(rail_reg(r, BVR_RREG_COEF23), {u_dut.u_comp_ref.BVR_RST_A1,
-                    u_dut.u_comp_ref.BVR_RST_B2}, $sformatf("COEF23 %0d", r));
-    prot_expect_reg(rail_reg(r, BVR_RREG_COEF45), {u_dut.u_comp_ref.BVR_RST_A3,
-                    u_dut.u_comp_ref.BVR_RST_A2}, $sformatf("COEF45 %0d", r));
-    prot_expect_reg(rail_reg(r, BVR_RREG_COEF_SHIFT), {27'd0, u_dut.u_comp_ref.BVR_RST_SHIFT},
+    prot_expect_reg(rail_reg(r, BVR_RREG_COEF01), u_dut.u_comp_ref.reset_word(r, 0),
+                    $sformatf("COEF01 %0d", r));
+    prot_expect_reg(rail_reg(r, BVR_RREG_COEF23), u_dut.u_comp_ref.reset_word(r, 1),
+                    $sformatf("COEF23 %0d", r));
+    prot_expect_reg(rail_reg(r, BVR_RREG_COEF45), u_dut.u_comp_ref.reset_word(r, 2),
+                    $sformatf("COEF45 %0d", r));
+    prot_expect_reg(rail_reg(r, BVR_RREG_COEF_SHIFT), u_dut.u_comp_ref.reset_word(r, 3),
                     $sformatf("COEF_SHIFT %0d", r));
     prot_expect_reg(rail_reg(r, BVR_RREG_BAND_THR01), 32'h015E_0096, $sformatf("BAND_THR01 %0d", r));
     prot_expect_reg(rail_reg(r, BVR_RREG_BAND_THR2H), 32'h0014_0258, $sformatf("BAND_THR2H %0d", r));

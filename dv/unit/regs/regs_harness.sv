@@ -273,14 +273,13 @@ module regs_harness #(
     return 12'(address);
   endfunction
 
-  function automatic logic [31:0] coef_bank(int word);
+  // Reset bank of the rail's full phase count
+  function automatic logic [31:0] coef_bank(int rail, int word);
     /*verilator no_inline_task*/
-    case (word)
-      0:       return {BVR_RST_B1, BVR_RST_B0};
-      1:       return {BVR_RST_A1, BVR_RST_B2};
-      2:       return {BVR_RST_A3, BVR_RST_A2};
-      default: return {27'd0, BVR_RST_SHIFT};
-    endcase
+    logic [BVR_RST_BANK_W-1:0] bank;
+    bank = (RAILS == 1) ? BVR_RST_BANK_6P : (rail == 0) ? BVR_RST_BANK_4P : BVR_RST_BANK_2P;
+    if (word == 3) return {27'd0, bank[96+:5]};
+    return bank[word*32+:32];
   endfunction
 
   // Front-end channel words by channel type
@@ -352,10 +351,10 @@ module regs_harness #(
         'h04: begin access = RW; reset = 32'h0040_0000; mask = 32'h00FF_0107; end
         'h08: begin access = RW; reset = 32'h0064_0096; mask = 32'h03FF_03FF; end
         'h0C: begin access = RW; reset = 32'h0000_000A; mask = 32'h0000_00FF; end
-        'h10: begin access = RW; reset = coef_bank(0); mask = 32'hFFFF_FFFF; end
-        'h14: begin access = RW; reset = coef_bank(1); mask = 32'hFFFF_FFFF; end
-        'h18: begin access = RW; reset = coef_bank(2); mask = 32'hFFFF_FFFF; end
-        'h1C: begin access = RW; reset = coef_bank(3); mask = 32'h0000_001F; end
+        'h10: begin access = RW; reset = coef_bank(rail, 0); mask = 32'hFFFF_FFFF; end
+        'h14: begin access = RW; reset = coef_bank(rail, 1); mask = 32'hFFFF_FFFF; end
+        'h18: begin access = RW; reset = coef_bank(rail, 2); mask = 32'hFFFF_FFFF; end
+        'h1C: begin access = RW; reset = coef_bank(rail, 3); mask = 32'h0000_001F; end
         'h20: begin access = RW; reset = 32'h015E_0096; mask = 32'h1FFF_1FFF; end
         'h24: begin access = RW; reset = 32'h0014_0258; mask = 32'h1FFF_1FFF; end
         'h28: access = RO;

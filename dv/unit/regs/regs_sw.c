@@ -285,10 +285,18 @@ static const struct {
     CONSTANT(BVR_SHED_RESET),
     CONSTANT(BVR_SHED_THR_RESET),
     CONSTANT(BVR_ERR_BAND_RESET),
-    CONSTANT(BVR_COEF01_RESET),
-    CONSTANT(BVR_COEF23_RESET),
-    CONSTANT(BVR_COEF45_RESET),
-    CONSTANT(BVR_COEF_SHIFT_RESET),
+    CONSTANT(BVR_COEF01_RESET_6P),
+    CONSTANT(BVR_COEF23_RESET_6P),
+    CONSTANT(BVR_COEF45_RESET_6P),
+    CONSTANT(BVR_COEF_SHIFT_RESET_6P),
+    CONSTANT(BVR_COEF01_RESET_4P),
+    CONSTANT(BVR_COEF23_RESET_4P),
+    CONSTANT(BVR_COEF45_RESET_4P),
+    CONSTANT(BVR_COEF_SHIFT_RESET_4P),
+    CONSTANT(BVR_COEF01_RESET_2P),
+    CONSTANT(BVR_COEF23_RESET_2P),
+    CONSTANT(BVR_COEF45_RESET_2P),
+    CONSTANT(BVR_COEF_SHIFT_RESET_2P),
     CONSTANT(BVR_BAND_THR01_RESET),
     CONSTANT(BVR_BAND_THR2H_RESET),
     CONSTANT(BVR_DT_LIVE_RESET),
@@ -462,10 +470,10 @@ int bvr_sw_build(int rails) {
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_SHED), BVR_SHED_RESET, "SHED reset");
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_SHED_THR), BVR_SHED_THR_RESET, "SHED_THR reset");
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_ERR_BAND), BVR_ERR_BAND_RESET, "ERR_BAND reset");
-    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF01), BVR_COEF01_RESET, "COEF01 reset");
-    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF23), BVR_COEF23_RESET, "COEF23 reset");
-    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF45), BVR_COEF45_RESET, "COEF45 reset");
-    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF_SHIFT), BVR_COEF_SHIFT_RESET, "COEF_SHIFT reset");
+    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF01), BVR_COEF01_RESET(rails, rail), "COEF01 reset");
+    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF23), BVR_COEF23_RESET(rails, rail), "COEF23 reset");
+    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF45), BVR_COEF45_RESET(rails, rail), "COEF45 reset");
+    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF_SHIFT), BVR_COEF_SHIFT_RESET(rails, rail), "COEF_SHIFT reset");
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_BAND_THR01), BVR_BAND_THR01_RESET, "BAND_THR01 reset");
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_BAND_THR2H), BVR_BAND_THR2H_RESET, "BAND_THR2H reset");
     for (uint32_t band = 0; band < BVR_BANDS; band++) {
@@ -513,9 +521,10 @@ int bvr_sw_build(int rails) {
     for (uint32_t band = 0; band < BVR_BANDS; band++) {
       reg_write(BVR_REG_DT_TABLE(rail, band), dt_pair(150u - 10u * band, 160u - 10u * band));
     }
-    reg_write(BVR_REG_RAIL(rail, BVR_RREG_COEF01), coef_word(BVR_COEF01_RESET));
+    reg_write(BVR_REG_RAIL(rail, BVR_RREG_COEF01), coef_word(BVR_COEF01_RESET(rails, rail)));
     reg_write(BVR_REG_RAIL(rail, BVR_RREG_COEF23),
-              (BVR_COEF23_RESET & BVR_COEF_HI_MASK) | (coef_word(BVR_COEF23_RESET) & BVR_COEF_LO_MASK));
+              (BVR_COEF23_RESET(rails, rail) & BVR_COEF_HI_MASK) |
+                  (coef_word(BVR_COEF23_RESET(rails, rail)) & BVR_COEF_LO_MASK));
     reg_write(BVR_REG_COMMIT, BVR_COMMIT_RAIL(rail));
     reg_expect_field(BVR_REG_STATUS, BVR_STATUS_COMMIT_PENDING(rail),
                      BVR_STATUS_COMMIT_PENDING(rail), "commit pending");
@@ -562,8 +571,8 @@ int bvr_sw_build(int rails) {
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_SHED_THR), shed_thr_word(), "SHED_THR");
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_BAND_THR01), band_thr01_word(), "BAND_THR01");
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_BAND_THR2H), band_thr2h_word(), "BAND_THR2H");
-    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF01), coef_word(BVR_COEF01_RESET), "COEF01");
-    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF45), BVR_COEF45_RESET, "COEF45");
+    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF01), coef_word(BVR_COEF01_RESET(rails, rail)), "COEF01");
+    reg_expect(BVR_REG_RAIL(rail, BVR_RREG_COEF45), BVR_COEF45_RESET(rails, rail), "COEF45");
     reg_expect(BVR_REG_DT_TABLE(rail, 3), dt_pair(120u, 130u), "DT_TABLE band 3");
   }
   for (uint32_t phase = 0; phase < BVR_PHASES; phase++) {
