@@ -450,6 +450,10 @@ module bvr_comp_ref #(
                   alt          = hyps[r][i];
                   alt.bank     = shadow_bank(r);
                   alt.switched = 1'b1;
+                  // A running rail copies a bank only after an update, so a
+                  // switch ahead of the first update after a preset was made
+                  // while the rail was stopped, and the preset took its SHIFT.
+                  if (alt.preset) alt.preset_sum = alt.u_hist[0] <<< alt.bank.shift;
                   u = step(alt, s.err, next);
                   if ((u >>> 8) == seen) kept.push_back(next);
                 end

@@ -457,6 +457,47 @@ def case_preset():
     return sched
 
 
+def case_switch():
+    """Banks with different SHIFT committed while running, and while stopped
+    just before a start with a preset, on both rails."""
+    sched = Schedule(rails=2, seed=22)
+    sched.load_first()
+    rng = sched.rng
+    ids = []
+    for name in ("4P", "2P"):
+        b0, b1, b2, a1, a2, a3, shift = reset_bank(name)
+        for extra in (0, 1, 2, 3):
+            ids.append(sched.add_bank((b0, b1, b2, a1 << extra, a2 << extra, a3 << extra,
+                                       shift + extra)))
+    sched.clamps = [(0, 100, 12000)]
+    laps = 12
+    lap_len = 2400
+    times_a = periodic(40, laps * lap_len // 80, (80,))
+    times_b = periodic(80, laps * lap_len // 160, (160,))
+    for cycle in times_a:
+        sched.samples.append((cycle, 0, int(rng.integers(-24, 25))))
+    for cycle in times_b:
+        sched.samples.append((cycle, 1, int(rng.integers(-24, 25))))
+    for lap in range(laps):
+        for rail, times in ((0, times_a), (1, times_b)):
+            start = 30 + lap * lap_len + 11 * rail
+            bank = ids[int(rng.integers(0, len(ids)))]
+            if lap > 0:
+                sched.runs.append((start - 20, rail, 0))
+            # commit armed while stopped, a few cycles before the start, in
+            # its cycle, or in the cycle after it
+            arm = start - (3 + lap % 4) if lap % 3 != 2 else start + (lap % 2)
+            if lap > 0:
+                sched.arms.append((arm, rail, bank))
+            sched.runs.append((start, rail, 1))
+            sched.presets.append((start, rail, int(rng.integers(500, 9000))))
+            # and one while running, swept across the sample gap
+            mid = next(t for t in times if t > start + lap_len // 2)
+            sched.arms.append((mid + (lap * 7) % 80 - 4, rail, ids[(lap + rail) % len(ids)]))
+    sched.end = max(times_a[-1], times_b[-1]) + 40
+    return sched
+
+
 def case_lfilter():
     """Unclamped run against floating point; returns the schedule."""
     sched = Schedule(rails=1, seed=14)
@@ -519,6 +560,7 @@ def main():
     case_dual().write("comp_dual")
     case_restart().write("comp_restart")
     case_preset().write("comp_preset")
+    case_switch().write("comp_switch")
     case_lfilter().write("comp_lfilter")
 
 

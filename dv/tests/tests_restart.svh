@@ -280,6 +280,110 @@ task automatic test_start_heavy_charged();
 endtask
 
 // -----------------------------------------------------------------------------
+// Coefficient banks with different SHIFT values
+// -----------------------------------------------------------------------------
+// The reset bank, the same with half its gain at SHIFT + 1, and a bank with
+// SHIFT 1 that crosses over near 170 kHz are committed in turn while
+// regulating and under load steps, then once while the rail is in FAULT, so
+// the restart presets with the new SHIFT. The compensator reference model
+// checks every duty update.
+localparam real         SWITCH_LOW_A   = 10.0;
+localparam real         SWITCH_HIGH_A  = 30.0;
+localparam int          SWITCH_COMMITS = 9;
+localparam logic [31:0] SWITCH_FAST[4] = '{32'h7E9C_BF87, 32'h0003_C1D9, 32'h0000_FFFF, 32'h1};
+
+task automatic switch_bank(int rail, logic [31:0] words[4], int variant);
+  logic [15:0] a[3];
+  logic [4:0]  shift;
+
+  if (variant == 2) begin
+    program_comp_words(rail, SWITCH_FAST[0], SWITCH_FAST[1], SWITCH_FAST[2], SWITCH_FAST[3]);
+    return;
+  end
+  a[0]  = words[1][31:16];
+  a[1]  = words[2][15:0];
+  a[2]  = words[2][31:16];
+  shift = words[3][4:0] + 5'(variant);
+  for (int i = 0; i < 3; i++) a[i] = a[i] << variant;
+  program_comp_words(rail, words[0], {a[0], words[1][15:0]}, {a[2], a[1]}, {27'd0, shift});
+endtask
+
+task automatic program_comp_words(int rail, logic [31:0] coef01, logic [31:0] coef23,
+                                  logic [31:0] coef45, logic [31:0] shift);
+  apb_write(rail_reg(rail, BVR_RREG_COEF01), coef01);
+  apb_write(rail_reg(rail, BVR_RREG_COEF23), coef23);
+  apb_write(rail_reg(rail, BVR_RREG_COEF45), coef45);
+  apb_write(rail_reg(rail, BVR_RREG_COEF_SHIFT), shift);
+  apb_write(BVR_REG_COMMIT, 32'd1 << rail);
+endtask
+
+task automatic test_comp_shift_switch();
+  logic [31:0] words[4];
+  logic [31:0] data;
+  int          switches;
+  int          checked;
+  int          commits;
+
+  if (!u_dut.u_comp_ref.enabled) tb_fail("comp_shift_switch needs +COMP_REF");
+  prot_start(0);
+  set_load(0, SWITCH_LOW_A);
+  wait_periods(100);
+  apb_read(rail_reg(0, BVR_RREG_COEF01), words[0]);
+  apb_read(rail_reg(0, BVR_RREG_COEF23), words[1]);
+  apb_read(rail_reg(0, BVR_RREG_COEF45), words[2]);
+  apb_read(rail_reg(0, BVR_RREG_COEF_SHIFT), words[3]);
+  switches = u_dut.u_comp_ref.bank_switches;
+  checked  = u_dut.u_comp_ref.checked_cnt;
+  commits  = 0;
+
+  // While regulating, every third commit together with a load step
+  for (int k = 0; k < SWITCH_COMMITS; k++) begin
+    prot_wait_boundary();
+    wait_cycles(k * 37 + $urandom_range(0, 7));
+    switch_bank(0, words, (k + 1) % 3);
+    commits++;
+    if (k % 3 == 1) set_load(0, SWITCH_HIGH_A);
+    wait_periods(60);
+    if (k % 3 == 1) set_load(0, SWITCH_LOW_A);
+    wait_periods(60);
+    apb_read(BVR_REG_COMMIT, data);
+    tb_check(data[0] === 1'b0, $sformatf("commit %0d still pending", k));
+    check_no_fault(0, $sformatf("bank switch %0d", k));
+  end
+
+  // Commit while the rail is in FAULT, restart with a preset
+  set_load(0, RESTART_LOAD_A);
+  wait_periods(40);
+  inj_stage_fault[RESTART_FAULT_PH] = 1'b1;
+  wait_cycles(6);
+  inj_stage_fault[RESTART_FAULT_PH] = 1'b0;
+  wait_periods(4);
+  tb_check(rail_state(0) == BVR_RAIL_FAULT, "no fault after the stage flag");
+  switch_bank(0, words, 2);
+  commits++;
+  wait_periods(8);
+  apb_read(BVR_REG_COMMIT, data);
+  tb_check(data[0] === 1'b0, "commit in FAULT still pending");
+  apb_write(BVR_REG_FAULT0, 32'd1 << BVR_FLT_STAGE);
+  restart_wait_regulate(u_plant.vout[0], PROT_MV, "restart after the commit");
+  wait_periods(60);
+  set_load(0, SWITCH_HIGH_A);
+  wait_periods(60);
+  set_load(0, SWITCH_LOW_A);
+  wait_periods(60);
+  check_no_fault(0, "restart after the commit");
+
+  $display("[%0d] comp_shift_switch: %0d commits, %0d bank switches and %0d duty updates compared",
+           cycle_count, commits, u_dut.u_comp_ref.bank_switches - switches,
+           u_dut.u_comp_ref.checked_cnt - checked);
+  tb_check(u_dut.u_comp_ref.bank_switches - switches == commits,
+           $sformatf("reference model saw %0d bank switches for %0d commits",
+                     u_dut.u_comp_ref.bank_switches - switches, commits));
+  tb_check(u_dut.u_comp_ref.checked_cnt - checked > 1000,
+           $sformatf("only %0d duty updates compared", u_dut.u_comp_ref.checked_cnt - checked));
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 `define BVR_RESTART_TESTS \
@@ -288,4 +392,5 @@ endtask
   `BVR_TEST(precharge_500_800) \
   `BVR_TEST(precharge_1000_600) \
   `BVR_TEST(start_heavy) \
-  `BVR_TEST(start_heavy_charged)
+  `BVR_TEST(start_heavy_charged) \
+  `BVR_TEST(comp_shift_switch)
