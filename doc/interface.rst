@@ -493,17 +493,15 @@ because an OV crowbar leaves the output filter ringing with large inductor
 currents, and with every gate off the body diodes end that within a few
 periods. Soft start runs at reduced error gain (section 5.2), and the step to
 full gain kicks the derivative term by the error at that moment. The rail
-therefore waits at the target for a settled output. Only error samples that
-arrive after a period boundary closing a whole period in which the code was at
-the target and the rail's phases were switching are counted. The rail enters
-REGULATE once ``N_full`` counted samples in a row (one period of samples) read
--1, 0 or +1, or 255 periods after that boundary if they never do. A sample
-taken before switching began never counts, because a loaded output falls while
-the rail is off (60 A takes 40 mV from 1.5 mF in 1 us), and a zero read before
-the first pulse says nothing about the output once the phases start. One near
-sample is not enough either, because a loaded start crosses the target on its
-way back up with the compensator's integrator still wound up. A change of
-``TARGET`` in soft start restarts the wait. In
+therefore waits at the target for a small error. Only error samples that arrive
+after a period boundary closing a whole period in which the code was at the
+target and the rail's phases were switching are counted. The rail enters
+REGULATE on the first of them that reads -1, 0 or +1, or 255 periods after that
+boundary if none does. A sample taken before switching began never counts,
+because a loaded output falls while the rail is off (60 A takes 40 mV from
+1.5 mF in 1 us), and a zero read before the first pulse says nothing about the
+output once the phases start. A change of ``TARGET`` in soft start restarts the
+wait. In
 REGULATE the code follows later changes of ``TARGET`` at the same slew.
 Disabling a rail returns it to OFF, and its phases stop at their next starts.
 

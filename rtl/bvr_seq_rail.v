@@ -169,34 +169,28 @@ module bvr_seq_rail #(
   // ---------------------------------------------------------------------------
   // Soft start runs at reduced error gain, and the step to full gain kicks the
   // derivative term by the error at that moment. The rail therefore waits at
-  // the target until a period's worth of error samples in a row are within
-  // one code, or for 255 periods. Only samples after a boundary that closed a
-  // whole period of switching at the target count, because a loaded output
-  // falls while the rail is off and a sample taken before switching began can
-  // still read zero. A single near sample is not enough, because a loaded
-  // start passes through the target on its way up with the integrator wound.
-  reg                  ramp_done_q;
-  reg [BVR_NACT_W-1:0] near_run_q;
-  reg [           7:0] settle_cnt_q;
-  wire                 sample_near = (verr_i == 8'd0) || (verr_i == 8'd1) || (verr_i == 8'hFF);
-  wire                 soft_at_target = (state_q == BVR_RAIL_SOFT_START) && (vset_q == target_i);
-  wire                 settled = (near_run_q == NACT_FULL) || (settle_cnt_q == SETTLE_TIMEOUT);
+  // the target until an error sample is within one code, or for 255 periods.
+  // Only samples after a boundary that closed a whole period of switching at
+  // the target count, because a loaded output falls while the rail is off and
+  // a sample taken before switching began can still read zero.
+  reg        ramp_done_q;
+  reg        err_near_q;
+  reg  [7:0] settle_cnt_q;
+  wire       sample_near = (verr_i == 8'd0) || (verr_i == 8'd1) || (verr_i == 8'hFF);
+  wire       soft_at_target = (state_q == BVR_RAIL_SOFT_START) && (vset_q == target_i);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ramp_done_q  <= 1'b0;
-      near_run_q   <= {BVR_NACT_W{1'b0}};
+      err_near_q   <= 1'b0;
       settle_cnt_q <= 8'd0;
     end else if (!soft_at_target) begin
       ramp_done_q  <= 1'b0;
-      near_run_q   <= {BVR_NACT_W{1'b0}};
+      err_near_q   <= 1'b0;
       settle_cnt_q <= 8'd0;
     end else begin
       if (period_i && nact_q == NACT_FULL) ramp_done_q <= 1'b1;
-      if (err_vld_i) begin
-        if (!ramp_done_q || !sample_near) near_run_q <= {BVR_NACT_W{1'b0}};
-        else if (near_run_q != NACT_FULL) near_run_q <= near_run_q + NACT_ONE;
-      end
+      if (err_vld_i) err_near_q <= ramp_done_q && sample_near;
       if (period_i && ramp_done_q && settle_cnt_q != SETTLE_TIMEOUT)
         settle_cnt_q <= settle_cnt_q + 8'd1;
     end
@@ -240,7 +234,7 @@ module bvr_seq_rail #(
         end
         BVR_RAIL_SOFT_START: begin
           if (!enable_i) state_d = BVR_RAIL_OFF;
-          else if (vset_q == target_i && settled)
+          else if (vset_q == target_i && (err_near_q || settle_cnt_q == SETTLE_TIMEOUT))
             state_d = BVR_RAIL_REGULATE;
         end
         BVR_RAIL_REGULATE: begin

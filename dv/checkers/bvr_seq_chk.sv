@@ -206,36 +206,32 @@ module bvr_seq_chk #(
       end
     end
 
-    // Soft-start exit: one period of samples in a row within one code, all
-    // taken after a boundary that closed a whole period of switching at the
-    // target, or 255 periods on
+    // Soft-start exit: a sample within one code, taken after a boundary that
+    // closed a whole period of switching at the target, or 255 periods on
     wire [9:0] target = bvr_regs_vset_i[r*10+:10];
     wire at_target = (state == SOFT_START) && (vset == target);
     wire signed [7:0] verr_now = $signed(bvr_fe_verr_i[r*8+:8]);
     logic switched_at_target;
-    int   near_in_row;
+    logic near_seen;
     int   periods_at_target;
     logic exit_allowed;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         switched_at_target <= 1'b0;
-        near_in_row        <= 0;
+        near_seen          <= 1'b0;
         periods_at_target  <= 0;
         exit_allowed       <= 1'b0;
       end else begin
-        exit_allowed <= (near_in_row >= NFULL) || (periods_at_target == SETTLE_TIMEOUT);
+        exit_allowed <= near_seen || (periods_at_target == SETTLE_TIMEOUT);
         if (!at_target) begin
           switched_at_target <= 1'b0;
-          near_in_row        <= 0;
+          near_seen          <= 1'b0;
           periods_at_target  <= 0;
         end else begin
           if (bvr_dpwm_period_i && nactive == NACT_FULL) switched_at_target <= 1'b1;
-          if (bvr_fe_err_vld_i[r]) begin
-            if (switched_at_target && verr_now >= -8'sd1 && verr_now <= 8'sd1)
-              near_in_row <= near_in_row + 1;
-            else near_in_row <= 0;
-          end
+          if (bvr_fe_err_vld_i[r])
+            near_seen <= switched_at_target && (verr_now >= -8'sd1) && (verr_now <= 8'sd1);
           if (bvr_dpwm_period_i && switched_at_target && periods_at_target != SETTLE_TIMEOUT)
             periods_at_target <= periods_at_target + 1;
         end

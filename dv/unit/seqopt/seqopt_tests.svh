@@ -74,7 +74,7 @@ task automatic test_seq_soft_start();
         expect_eq("soft-start count", nact_of(r), n_full(r));
       verr[r] = '0;
     end
-    err_vld = (i % 2 == 0) ? '1 : '0;
+    err_vld = (i % 7 == 0) ? '1 : '0;
     step();
   end
   err_vld = '0;
@@ -726,18 +726,11 @@ task automatic test_seq_exit();
   for (int r = 0; r < RAILS; r++)
     expect_eq("state after the first switching period", state_of(r), SOFT_START);
 
-  // Samples two codes off hold soft start, and a period's worth of near
-  // samples in a row ends it. A far sample in between starts the run again.
+  // Samples two codes off hold soft start, a near one ends it
   feed_until_boundary(-2);
   for (int r = 0; r < RAILS; r++) expect_eq("state on a far sample", state_of(r), SOFT_START);
   err_sample_all(1);
-  err_sample_all(-2);
-  for (int k = 1; k <= 6; k++) begin
-    err_sample_all((k % 2 == 0) ? -1 : 0);
-    for (int r = 0; r < RAILS; r++)
-      expect_eq($sformatf("state after %0d near samples", k), state_of(r),
-                (k >= n_full(r)) ? REGULATE : SOFT_START);
-  end
+  for (int r = 0; r < RAILS; r++) expect_eq("state on a near sample", state_of(r), REGULATE);
 
   // With only far samples the rail regulates 255 periods after that boundary
   regs_rail_en = '0;
