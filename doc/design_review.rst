@@ -263,12 +263,15 @@ that follows.
        after an error sample taken while it is enabled. When that sample
        shows the output falling by two codes or more over one slot, the
        preset is the full duty without the DT_LH correction. The rail
-       current is zero at every start, so it cannot set the preset. The
-       output still falls to 0.680 V in soft start, which runs at reduced
-       gain, and that is listed as a known issue.
-     - ``6p start_heavy_charged`` (0.680 V lowest before REGULATE, 0.7984
-       to 0.8134 V from REGULATE, no cut), ``4p2 start_heavy_charged_a``
-       and ``_b``, ``unit-seqopt seq_exit``, ``unit-seqopt seq_track``,
+       current is zero at every start, so it cannot set the preset. Soft
+       start runs at reduced gain, so the output still falls to 0.666 V,
+       and the reset bank's integrator winds up in the dip and carries the
+       output to 0.847 V after REGULATE. That remains open.
+     - ``6p start_heavy_charged`` (known failure, 0.6656 V lowest before
+       REGULATE, 0.7999 to 0.8468 V from REGULATE, no cut),
+       ``4p2 start_heavy_charged_a`` (0.6805 V, then 0.7942 to 0.8232 V)
+       and ``_b`` (0.7152 V, then 0.7929 to 0.8175 V),
+       ``unit-seqopt seq_exit``, ``unit-seqopt seq_track``,
        and the light-load starts ``6p restart_800``,
        ``6p precharge_500_800``, ``6p precharge_1000_600``,
        ``6p start_heavy``, ``4p2 reset_restart``, ``4p2 fault_restart``
