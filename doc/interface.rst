@@ -501,9 +501,9 @@ boundary if none does. A sample taken before switching began never counts,
 because a loaded output falls while the rail is off (60 A takes 40 mV from
 1.5 mF in 1 us), and a zero read before the first pulse says nothing about the
 output once the phases start. A change of ``TARGET`` in soft start restarts the
-wait. In
-REGULATE the code follows later changes of ``TARGET`` at the same slew.
-Disabling a rail returns it to OFF, and its phases stop at their next starts.
+wait. In REGULATE the code follows later changes of ``TARGET`` at the same
+slew. Disabling a rail returns it to OFF, and its phases stop at their next
+starts.
 
 8.2 Set point while stopped
 ---------------------------
