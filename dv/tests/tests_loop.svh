@@ -522,6 +522,123 @@ task automatic test_dr07_walk();
 endtask
 
 // -----------------------------------------------------------------------------
+// Light-load duty movement
+// -----------------------------------------------------------------------------
+// The duty command of a rail in REGULATE at 0.1 A and 2 A is watched over
+// STEADY_PERIODS periods. Its move from one error sample to the next must
+// stay within the FROZEN reset value of FE_ERR_FROZEN (256 ticks), the move
+// that the frozen-converter check reads as the loop driving a dead output.
+// The spread of the command and of the high-side pulses is reported.
+localparam int STEADY_PERIODS     = 200;
+localparam int STEADY_LIMIT_TICKS = 256;
+localparam int STEADY_MV          = 800;
+
+bit     steady_watch;
+int     steady_rail;
+int     steady_count;
+int     steady_last;
+int     steady_low;
+int     steady_high;
+int     steady_jump;
+int     steady_width_low;
+int     steady_width_high;
+int     steady_width_last;
+int     steady_width_jump;
+int     steady_widths;
+longint steady_pulses[6];
+
+initial steady_watch = 1'b0;
+
+always @(posedge clk) begin
+  if (steady_watch) begin
+    if (u_dut.bvr_comp_duty_vld[steady_rail]) begin
+      int duty;
+      duty = int'(u_dut.bvr_comp_duty[steady_rail*14+:14]);
+      if (steady_count > 0 && (duty - steady_last > steady_jump || steady_last - duty > steady_jump))
+        steady_jump = (duty > steady_last) ? duty - steady_last : steady_last - duty;
+      if (duty < steady_low) steady_low = duty;
+      if (duty > steady_high) steady_high = duty;
+      steady_last = duty;
+      steady_count++;
+    end
+    for (int p = 0; p < 6; p++) begin
+      int width;
+      if (u_plant.rail_of[p] != steady_rail || u_plant.hs_pulses[p] == steady_pulses[p]) continue;
+      steady_pulses[p] = u_plant.hs_pulses[p];
+      width = u_plant.hs_width[p];
+      if (steady_widths > 0 && (width - steady_width_last > steady_width_jump ||
+                                steady_width_last - width > steady_width_jump))
+        steady_width_jump = (width > steady_width_last) ? width - steady_width_last :
+                                                          steady_width_last - width;
+      if (width < steady_width_low) steady_width_low = width;
+      if (width > steady_width_high) steady_width_high = width;
+      steady_width_last = width;
+      steady_widths++;
+    end
+  end
+end
+
+// Error samples per period of a rail
+function automatic int steady_slots(int rail);
+  if (RAILS == 1) return 6;
+  return (rail == 1) ? 2 : 4;
+endfunction
+
+task automatic steady_measure(int rail, real amps, string where);
+  set_load(rail, amps);
+  wait_periods(LOOP_SETTLE);
+  check_no_fault(rail, where);
+  steady_rail       = rail;
+  steady_count      = 0;
+  steady_low        = 1 << 20;
+  steady_high       = -1;
+  steady_jump       = 0;
+  steady_widths     = 0;
+  steady_width_low  = 1 << 20;
+  steady_width_high = -1;
+  steady_width_jump = 0;
+  for (int p = 0; p < 6; p++) steady_pulses[p] = u_plant.hs_pulses[p];
+  steady_watch = 1'b1;
+  wait_periods(STEADY_PERIODS);
+  steady_watch = 1'b0;
+  $display("RESULT %s: duty command largest move %.1f cycles from sample to sample, spread %.1f cycles (%0d to %0d ticks, %0d updates)",
+           where, real'(steady_jump) / 32.0, real'(steady_high - steady_low) / 32.0, steady_low,
+           steady_high, steady_count);
+  $display("RESULT %s: high-side pulse largest move %.1f cycles from slot to slot, spread %.1f cycles (%0d pulses)",
+           where, real'(steady_width_jump) / 32.0,
+           real'(steady_width_high - steady_width_low) / 32.0, steady_widths);
+  tb_check(steady_count >= STEADY_PERIODS * steady_slots(rail) - 2,
+           $sformatf("%s: only %0d duty updates", where, steady_count));
+  tb_check(steady_jump <= STEADY_LIMIT_TICKS,
+           $sformatf("%s: duty command moved %0d ticks between samples", where, steady_jump));
+  check_no_fault(rail, where);
+endtask
+
+task automatic run_duty_steady(int rail);
+  string name;
+  name = (RAILS == 1) ? "six-phase rail" : ((rail == 1) ? "rail B" : "rail A");
+  reset_dut(8);
+  set_load(rail, 0.1);
+  start_rail(rail, STEADY_MV);
+  steady_measure(rail, 0.1, $sformatf("duty_steady %s at 0.1 A", name));
+  steady_measure(rail, 2.0, $sformatf("duty_steady %s at 2 A", name));
+endtask
+
+task automatic test_duty_steady();
+  run_duty_steady(0);
+endtask
+
+task automatic test_duty_steady_a();
+  if (RAILS != 2) tb_fail("duty_steady_a needs the 4+2 build");
+  run_duty_steady(0);
+endtask
+
+task automatic test_duty_steady_b();
+  if (RAILS != 2) tb_fail("duty_steady_b needs the 4+2 build");
+  run_duty_steady(1);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatcher
 // -----------------------------------------------------------------------------
 // Tests of this file, one initial block each in tb_top
@@ -537,5 +654,8 @@ endtask
   `BVR_TEST(shed_single) \
   `BVR_TEST(dr01_no_reject) \
   `BVR_TEST(dr06_share) \
-  `BVR_TEST(dr07_walk)
+  `BVR_TEST(dr07_walk) \
+  `BVR_TEST(duty_steady) \
+  `BVR_TEST(duty_steady_a) \
+  `BVR_TEST(duty_steady_b)
 
