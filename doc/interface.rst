@@ -297,10 +297,11 @@ averages the duty command over the error samples (``avg += duty - avg / 16``).
 While a rail is in REGULATE with its set point at the target, it records the
 averaged duty when a nonzero error code first appears. When the same code is
 still being answered after the averaged duty has stayed more than ``FROZEN``
-ticks away from that reference for six consecutive samples, the rail fault
+ticks away from that reference for 12 consecutive samples, the rail fault
 ERR_FROZEN is raised, because a working converter would have seen the output
-move. The average and the six-sample hold keep the derivative term's swings
-within one code from counting. The reference restarts whenever the
+move. The average and the 12-sample hold keep the loop's swings within one
+code from counting, and leave a code below ``UV_THR`` to the undervoltage
+check at its reset ``UV_COUNT`` of 8. The reference restarts whenever the
 code changes, the code is zero, the active phase count changes or the set point
 is moving, since a set-point ramp leaves a steady tracking error while the duty
 follows it. ``FROZEN`` = 0

@@ -60,7 +60,7 @@ module bvr_seq_rail #(
   localparam integer FILT_SHIFT = 4;
   localparam integer ACC_W = BVR_IRAIL_W + FILT_SHIFT + 1;
   localparam integer LIM_W = BVR_IRAIL_W + 1;
-  localparam [2:0] FRZ_HOLD = 3'd5;
+  localparam [3:0] FRZ_HOLD = 4'd11;
   localparam [7:0] SETTLE_TIMEOUT = 8'd255;
   localparam [1:0] PRESET_DEPTH = 2'd3;
 
@@ -90,13 +90,14 @@ module bvr_seq_rail #(
   // the duty far is taken as frozen. The reference restarts whenever the code
   // changes or the set point moves, because a ramp leaves a steady tracking
   // error while the duty follows it. The duty is averaged over about 16
-  // samples and the distance must hold for a whole period of samples, because
-  // the derivative term swings the duty by hundreds of ticks within one code.
+  // samples and the distance must hold for 12 samples, because the loop
+  // swings the duty by hundreds of ticks within one code, and a code beyond
+  // the UV threshold must reach the UV check (8 samples) first.
   reg  [BVR_DUTY_W-1:0] frz_ref_q;
   reg  [ BVR_ERR_W-1:0] frz_code_q;
   reg                   frz_armed_q;
   reg                   frz_hit_q;
-  reg  [           2:0] frz_count_q;
+  reg  [           3:0] frz_count_q;
   reg  [BVR_NACT_W-1:0] frz_nact_q;
   reg  [BVR_DUTY_W+3:0] duty_avg_q;
 
@@ -115,7 +116,7 @@ module bvr_seq_rail #(
       frz_code_q  <= {BVR_ERR_W{1'b0}};
       frz_armed_q <= 1'b0;
       frz_hit_q   <= 1'b0;
-      frz_count_q <= 3'd0;
+      frz_count_q <= 4'd0;
       frz_nact_q  <= {BVR_NACT_W{1'b0}};
       duty_avg_q  <= {(BVR_DUTY_W + 4) {1'b0}};
     end else begin
@@ -126,13 +127,13 @@ module bvr_seq_rail #(
           frz_ref_q   <= duty_avg;
           frz_code_q  <= verr_i;
           frz_armed_q <= regulating;
-          frz_count_q <= 3'd0;
+          frz_count_q <= 4'd0;
           frz_nact_q  <= nact_q;
         end else if (frozen_i != 16'd0 && {1'b0, frz_delta} > frozen_i) begin
           if (frz_count_q == FRZ_HOLD) frz_hit_q <= 1'b1;
-          else frz_count_q <= frz_count_q + 3'd1;
+          else frz_count_q <= frz_count_q + 4'd1;
         end else begin
-          frz_count_q <= 3'd0;
+          frz_count_q <= 4'd0;
         end
       end
     end

@@ -477,7 +477,7 @@ task automatic test_seq_frozen();
     for (int i = 0; i < 100; i++) err_sample(r, -3, 1250);
     expect_eq("duty held 250 ticks away", int'(fault_of(r)), 0);
 
-    // 300 ticks away trips once the average has passed 256 for six samples
+    // 300 ticks away trips once the average has passed 256 for 12 samples
     for (int i = 0; i < 80; i++) err_sample(r, 0, 1000);
     err_sample(r, -3, 1000);
     for (int i = 0; i < 25; i++) err_sample(r, -3, 1300);
