@@ -282,24 +282,20 @@ endtask
 // -----------------------------------------------------------------------------
 // Coefficient banks with different SHIFT values
 // -----------------------------------------------------------------------------
-// The reset bank, the same with half its gain at SHIFT + 1, and a bank with
-// SHIFT 1 that crosses over near 170 kHz are committed in turn while
-// regulating and under load steps, then once while the rail is in FAULT, so
-// the restart presets with the new SHIFT. The compensator reference model
-// checks every duty update.
-localparam real         SWITCH_LOW_A   = 10.0;
-localparam real         SWITCH_HIGH_A  = 30.0;
-localparam int          SWITCH_COMMITS = 9;
-localparam logic [31:0] SWITCH_FAST[4] = '{32'h7E9C_BF87, 32'h0003_C1D9, 32'h0000_FFFF, 32'h1};
+// The reset bank and the same filter at half and a quarter of its gain, with
+// SHIFT + 1 and SHIFT + 2, are committed in turn while regulating and under
+// load steps at full and half gain, then once while the rail is in FAULT, so
+// the restart presets with the new SHIFT. The banks share their poles, so a
+// switch does not run one bank's history through another's poles. The
+// compensator reference model checks every duty update.
+localparam real SWITCH_LOW_A   = 10.0;
+localparam real SWITCH_HIGH_A  = 30.0;
+localparam int  SWITCH_COMMITS = 9;
 
 task automatic switch_bank(int rail, logic [31:0] words[4], int variant);
   logic [15:0] a[3];
   logic [4:0]  shift;
 
-  if (variant == 2) begin
-    program_comp_words(rail, SWITCH_FAST[0], SWITCH_FAST[1], SWITCH_FAST[2], SWITCH_FAST[3]);
-    return;
-  end
   a[0]  = words[1][31:16];
   a[1]  = words[2][15:0];
   a[2]  = words[2][31:16];
@@ -336,15 +332,15 @@ task automatic test_comp_shift_switch();
   checked  = u_dut.u_comp_ref.checked_cnt;
   commits  = 0;
 
-  // While regulating, every third commit together with a load step
+  // While regulating, a load step with each commit to full or half gain
   for (int k = 0; k < SWITCH_COMMITS; k++) begin
     prot_wait_boundary();
     wait_cycles(k * 37 + $urandom_range(0, 7));
     switch_bank(0, words, (k + 1) % 3);
     commits++;
-    if (k % 3 == 1) set_load(0, SWITCH_HIGH_A);
+    if (k % 3 != 1) set_load(0, SWITCH_HIGH_A);
     wait_periods(60);
-    if (k % 3 == 1) set_load(0, SWITCH_LOW_A);
+    if (k % 3 != 1) set_load(0, SWITCH_LOW_A);
     wait_periods(60);
     apb_read(BVR_REG_COMMIT, data);
     tb_check(data[0] === 1'b0, $sformatf("commit %0d still pending", k));
@@ -359,11 +355,32 @@ task automatic test_comp_shift_switch();
   inj_stage_fault[RESTART_FAULT_PH] = 1'b0;
   wait_periods(4);
   tb_check(rail_state(0) == BVR_RAIL_FAULT, "no fault after the stage flag");
-  switch_bank(0, words, 2);
+  switch_bank(0, words, 1);
   commits++;
   wait_periods(8);
   apb_read(BVR_REG_COMMIT, data);
   tb_check(data[0] === 1'b0, "commit in FAULT still pending");
+
+  // Error codes of +2 and -2 in turn from the clear to the third sample of
+  // soft start, so the first update after the preset sees a nonzero error
+  // and both B0 and the preset sum of the new SHIFT reach the duty. The set
+  // point tracks them to no net move while the rail is stopped.
+  fork
+    begin
+      int sign;
+      int after;
+      sign  = 1;
+      after = 0;
+      while (after < 3) begin
+        @(posedge clk);
+        if (bvr_err_req_o[0]) begin
+          u_err_adc.force_code(0, 2 * sign, 1);
+          sign = -sign;
+          if (rail_state(0) == BVR_RAIL_SOFT_START) after++;
+        end
+      end
+    end
+  join_none
   apb_write(BVR_REG_FAULT0, 32'd1 << BVR_FLT_STAGE);
   restart_wait_regulate(u_plant.vout[0], PROT_MV, "restart after the commit");
   wait_periods(60);
