@@ -250,6 +250,29 @@ that follows.
      - ``unit-dtopt dtopt_flat_max`` (loss flat over the whole range,
        steps 16, 32, 64, 32, the rail converges at 205 ticks),
        ``unit-dtopt dtopt_double``
+   * - DR-33
+     - One reset bank served every rail. Its zeros sat close to z = 1 and
+       its derivative term moved the duty by 516 ticks for one error code,
+       so at light load the high-side pulse moved by 18 to 48 cycles from
+       slot to slot and ``6p restart_1000`` reached -5.48 A. A bank that
+       fixed that left the 4+2 build's two-phase rail with 23 degrees of
+       phase margin.
+     - High
+     - Each rail resets to a bank designed for its full phase count in its
+       build (six, four and two phases), selected by the rail count and
+       rail index. The banks come from a design script beside their include
+       file, which keeps 50 degrees of phase margin, stability at the
+       soft-start gain and a soft-start ramp lag of at most 20 codes, and
+       takes the quietest bank that holds a 5 A per phase step within
+       24 mV (Interface Specification, section 6.3). The new banks keep
+       most of a one-code kick, so the averaged frozen-converter check
+       stays, and its hold grew to 12 samples so that a code below
+       ``UV_THR`` reaches the undervoltage check first.
+     - ``6p restart_1000``, ``6p duty_steady``, ``4p2 duty_steady_a``,
+       ``4p2 duty_steady_b``, ``6p load_step``, ``6p load_step_opt``,
+       ``4p2 fault_one_rail``, ``6p fault_uv``, ``6p fault_err_frozen``,
+       ``unit-seqopt seq_frozen``, ``6p reg_reset``, ``4p2 reg_reset``,
+       ``unit-regs header_map``
 
 3. Second Review
 ================

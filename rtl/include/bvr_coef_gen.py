@@ -47,9 +47,11 @@ QUIET_SPAN   = 1.1
 SOFT_GAIN    = 1.0 / 8.0
 RAMP_TICKS   = TICKS / VIN * 1e-3
 RAMP_LAG_MAX = 20.0
-POLE_RADIUS = (0.3, 0.9)
-ZERO_LOW    = (0.08, 0.12, 0.16, 0.2, 0.25, 0.3, 0.4)
-ZERO_HIGH   = (0.16, 0.2, 0.25, 0.3, 0.4, 0.5, 0.7, 1.0, 1.4)
+
+# Candidate grid: pole radius, and zero frequencies as fractions of crossover
+POLE_RADIUS  = (0.3, 0.9)
+ZERO_LOW     = (0.08, 0.12, 0.16, 0.2, 0.25, 0.3, 0.4)
+ZERO_HIGH    = (0.16, 0.2, 0.25, 0.3, 0.4, 0.5, 0.7, 1.0, 1.4)
 
 # Rails: name, full phase count, crossover candidates, load step
 RAILS = (
