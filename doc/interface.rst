@@ -382,9 +382,9 @@ keeps the banks with at least 50 degrees of phase margin and 6 dB of gain
 margin that stay stable at the soft-start gain (section 5.2), follow the
 soft-start ramp of 1 mV per period at that gain within 20 error codes, and
 hold a load step of 5 A per phase within 24 mV in a time-domain model of the
-phases. Of these it takes the bank that moves the duty least for an error code toggling
-at the sample rate, and within 10 % of that the one with the strongest
-integral term.
+phases. Of these it takes the bank that moves the duty least for an error code
+toggling at the sample rate, and within 10 % of that the one with the
+strongest integral term.
 
 The table below gives the reset banks and their figures on that model. The
 duty moves are in ticks for one error code at full phase count: the move at
