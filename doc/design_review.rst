@@ -250,6 +250,29 @@ that follows.
      - ``unit-dtopt dtopt_flat_max`` (loss flat over the whole range,
        steps 16, 32, 64, 32, the rail converges at 205 ticks),
        ``unit-dtopt dtopt_double``
+   * - DR-33
+     - One reset bank served every rail. Its zeros sat close to z = 1 and
+       its derivative term moved the duty by 516 ticks for one error code,
+       so at light load the high-side pulse moved by 18 to 48 cycles from
+       slot to slot and ``6p restart_1000`` reached -5.48 A. A bank that
+       fixed that left the 4+2 build's two-phase rail with 23 degrees of
+       phase margin.
+     - High
+     - Each rail resets to a bank designed for its full phase count in its
+       build (six, four and two phases), selected by the rail count and
+       rail index. The banks come from a design script beside their include
+       file, which keeps 50 degrees of phase margin, stability at the
+       soft-start gain and a soft-start ramp lag of at most 20 codes, and
+       takes the quietest bank that holds a 5 A per phase step within
+       24 mV (Interface Specification, section 6.3). The new banks keep
+       most of a one-code kick, so the averaged frozen-converter check
+       stays, and its hold grew to 12 samples so that a code below
+       ``UV_THR`` reaches the undervoltage check first.
+     - ``6p restart_1000``, ``6p duty_steady``, ``4p2 duty_steady_a``,
+       ``4p2 duty_steady_b``, ``6p load_step``, ``6p load_step_opt``,
+       ``4p2 fault_one_rail``, ``6p fault_uv``, ``6p fault_err_frozen``,
+       ``unit-seqopt seq_frozen``, ``6p reg_reset``, ``4p2 reg_reset``,
+       ``unit-regs header_map``
    * - DR-34
      - Started into 60 A from a charged 0.8 V output, the rail entered
        REGULATE in the cycle after the start, on an error sample read before
@@ -263,12 +286,15 @@ that follows.
        after an error sample taken while it is enabled. When that sample
        shows the output falling by two codes or more over one slot, the
        preset is the full duty without the DT_LH correction. The rail
-       current is zero at every start, so it cannot set the preset. The
-       output still falls to 0.680 V in soft start, which runs at reduced
-       gain, and that is listed as a known issue.
-     - ``6p start_heavy_charged`` (0.680 V lowest before REGULATE, 0.7984
-       to 0.8134 V from REGULATE, no cut), ``4p2 start_heavy_charged_a``
-       and ``_b``, ``unit-seqopt seq_exit``, ``unit-seqopt seq_track``,
+       current is zero at every start, so it cannot set the preset. Soft
+       start runs at reduced gain, so the output still falls to 0.666 V,
+       and the reset bank's integrator winds up in the dip and carries the
+       output to 0.847 V after REGULATE. That remains open.
+     - ``6p start_heavy_charged`` (known failure, 0.6656 V lowest before
+       REGULATE, 0.7999 to 0.8468 V from REGULATE, no cut),
+       ``4p2 start_heavy_charged_a`` (0.6805 V, then 0.7942 to 0.8232 V)
+       and ``_b`` (0.7152 V, then 0.7929 to 0.8175 V),
+       ``unit-seqopt seq_exit``, ``unit-seqopt seq_track``,
        and the light-load starts ``6p restart_800``,
        ``6p precharge_500_800``, ``6p precharge_1000_600``,
        ``6p start_heavy``, ``4p2 reset_restart``, ``4p2 fault_restart``
