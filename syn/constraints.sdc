@@ -67,12 +67,13 @@ if {[string match bvr_vrc_* $design]} {
   # it at its port, measured from the clock edge at the unit's clock pin. The
   # receiving unit sees it at the launch time plus the wire, and keeps the
   # rest of the cycle. A signal not listed below is launched by 1025 ps,
-  # which every unit output meets at synthesis with 180 ps to spare, and
-  # leaves a receiving unit 2025 ps against a deepest input path of 1480 ps.
+  # which every such unit output meets at synthesis with 560 ps to spare,
+  # and leaves a receiving unit 2025 ps against a deepest input path of
+  # 1480 ps (bvr_comp of the 4+2 build).
   set top_wire        75
   set launch_default  1025
 
-  # The synthesis figures given are the worst over both builds.
+  # The figures below are from the unit syntheses at WC.
   set launch_table {
     bvr_sync_*               400
     bvr_regs_pe_win          400
@@ -107,12 +108,13 @@ if {[string match bvr_vrc_* $design]} {
   #   bvr_dpwm_latch                     the phase enables, 335 ps in bvr_dpwm
   #   bvr_pe_win_start                   the window length, 740 ps in bvr_pwrest
   #   bvr_regs_cnt_clr, fault_clr        APB pins at 1250 ps, 300 ps in bvr_regs
-  # Their receivers need at most 1310 ps (bvr_dtopt on the apply strobes)
-  # and 560 ps (bvr_seq on the fault clear).
+  # Their receivers need at most 1465 ps behind the apply strobes (bvr_dtopt)
+  # and 805 ps behind the counter clear (bvr_protect).
 
-  # Hold is budgeted at 80 ps from the clock edge, the clock tree of the
-  # sending unit plus its flop's clock to output at BC. Each sending unit is
-  # held to it at its outputs, and each receiving unit may count on it.
+  # Hold is budgeted at 80 ps from the clock edge, less than the clock tree
+  # of a laid-out unit at BC alone (83 ps to the flops of bvr_frontend). Each
+  # sending unit is held to it at its outputs, and each receiving unit may
+  # count on it.
   set hold_launch     80
 
   # Ports on the pins of the chip keep the whole build's delays.
