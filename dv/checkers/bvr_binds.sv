@@ -29,9 +29,14 @@ bind bvr_top bvr_offset_chk #(
     .bvr_seq_nactive (bvr_seq_nactive)
 );
 
-bind bvr_top bvr_apb_chk u_apb_chk (
+// The write selects are read from inside the register block and zero-extended.
+/* verilator lint_off WIDTHEXPAND */
+bind bvr_top bvr_apb_chk #(
+    .RAILS(RAILS)
+) u_apb_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .rst_block_n  (bvr_rst_n),
     .bvr_psel_i   (bvr_psel_i),
     .bvr_penable_i(bvr_penable_i),
     .bvr_pwrite_i (bvr_pwrite_i),
@@ -42,8 +47,11 @@ bind bvr_top bvr_apb_chk u_apb_chk (
     .bvr_prdata_o (bvr_prdata_o),
     .bvr_pready_o (bvr_pready_o),
     .bvr_pslverr_o(bvr_pslverr_o),
-    .bvr_irq_o    (bvr_irq_o)
+    .bvr_irq_o    (bvr_irq_o),
+    .apb_write    (u_regs.apb_write),
+    .wsel         (u_regs.u_apb.wsel_q)
 );
+/* verilator lint_on WIDTHEXPAND */
 
 bind bvr_top bvr_edge_model #(
     .RAILS(RAILS)
@@ -139,17 +147,24 @@ bind bvr_top bvr_opt_ref #(
 // -----------------------------------------------------------------------------
 // Unit checkers without a bind of their own
 // -----------------------------------------------------------------------------
-bind bvr_dpwm bvr_dpwm_chk u_dpwm_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .period (bvr_dpwm_period_o),
-    .cnt    (bvr_dpwm_cnt_o),
-    .gate_hs(bvr_dpwm_gate_hs_o),
-    .gate_ls(bvr_dpwm_gate_ls_o),
-    .fine_hs(bvr_dpwm_fine_hs_o),
-    .fine_ls(bvr_dpwm_fine_ls_o),
-    .start  (bvr_dpwm_start_o),
-    .state  (bvr_dpwm_state_o)
+bind bvr_dpwm bvr_dpwm_chk #(
+    .RAILS(RAILS)
+) u_dpwm_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .period  (bvr_dpwm_period_o),
+    .cnt     (bvr_dpwm_cnt_o),
+    .gate_hs (bvr_dpwm_gate_hs_o),
+    .gate_ls (bvr_dpwm_gate_ls_o),
+    .fine_hs (bvr_dpwm_fine_hs_o),
+    .fine_ls (bvr_dpwm_fine_ls_o),
+    .start   (bvr_dpwm_start_o),
+    .state   (bvr_dpwm_state_o),
+    .latch   (bvr_dpwm_latch_o),
+    .phase_on(bvr_seq_phase_on_i),
+    .all_off (bvr_seq_all_off_i),
+    .crowbar (bvr_seq_crowbar_i),
+    .oc_cut  (bvr_prot_oc_cut_i)
 );
 
 bind bvr_comp bvr_comp_chk #(.RAILS(RAILS)) u_comp_chk (.*);

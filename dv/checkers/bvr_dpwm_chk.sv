@@ -2,17 +2,24 @@
 // bvr_dpwm_chk.sv : DPWM gate and state invariants
 // =============================================================================
 
-module bvr_dpwm_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        period,
-    input logic [ 8:0] cnt,
-    input logic [ 5:0] gate_hs,
-    input logic [ 5:0] gate_ls,
-    input logic [29:0] fine_hs,
-    input logic [29:0] fine_ls,
-    input logic [ 5:0] start,
-    input logic [17:0] state
+module bvr_dpwm_chk #(
+    parameter int RAILS = 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             period,
+    input logic [      8:0] cnt,
+    input logic [      5:0] gate_hs,
+    input logic [      5:0] gate_ls,
+    input logic [     29:0] fine_hs,
+    input logic [     29:0] fine_ls,
+    input logic [      5:0] start,
+    input logic [     17:0] state,
+    input logic [      5:0] latch,
+    input logic [      5:0] phase_on,
+    input logic [RAILS-1:0] all_off,
+    input logic [RAILS-1:0] crowbar,
+    input logic [      5:0] oc_cut
 );
 
   localparam logic [2:0] OFF = 3'd0;
@@ -129,6 +136,106 @@ module bvr_dpwm_chk (
     // A start always leaves the low side off
     a_start_ls_off :
     assert property (@(posedge clk) disable iff (!rst_n) !start[p] || !ls);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Offsets at 360/N
+  // ---------------------------------------------------------------------------
+  // The same rules as the offset proof harness. A phase is settled from its
+  // first start on its offset, latched on a count held for 8 cycles, until
+  // the next count change, fault response or cut. Settling must come within
+  // SETTLE cycles of the last change.
+  localparam int FullA = (RAILS == 2) ? 4 : 6;
+  localparam int Settle = 672;
+
+  function automatic int offset_of(input int rank, input int count, input int rail);
+    int base;
+    base = (2 * rank * 10240 + count) / (2 * count);
+    return (rail == 1) ? base + 1280 : base;
+  endfunction
+
+  logic [5:0] phase_on_q;
+  logic [3:0] stable_q;
+
+  wire        count_change = (phase_on != phase_on_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_on_q     <= '0;
+      stable_q       <= '0;
+    end else begin
+      phase_on_q <= phase_on;
+      if (count_change) stable_q <= '0;
+      else if (stable_q != 4'd15) stable_q <= stable_q + 4'd1;
+    end
+  end
+
+  for (genvar p = 0; p < 6; p++) begin : g_offset
+    localparam int Rail = (RAILS == 2 && p >= FullA) ? 1 : 0;
+    localparam int First = (Rail != 0) ? FullA : 0;
+    localparam int Last = (Rail != 0) ? 5 : FullA - 1;
+
+    int         count;
+    int         rank;
+    int         offset;
+    logic [8:0] coarse;
+    logic [4:0] fine;
+    logic [8:0] latch_cnt;
+
+    // Rank among the active phases of the rail, from the previous cycle
+    always_comb begin
+      count = 0;
+      rank  = 0;
+      for (int k = First; k <= Last; k++) begin
+        if (phase_on_q[k]) begin
+          if (k < p) rank++;
+          count++;
+        end
+      end
+      offset    = (count == 0) ? 0 : offset_of(rank, count, Rail);
+      coarse    = 9'(offset / 32);
+      fine      = 5'(offset % 32);
+      latch_cnt = (coarse >= 9'd5) ? coarse - 9'd5 : coarse + 9'd315;
+    end
+
+    wire        disturb = count_change || all_off[Rail] || crowbar[Rail] || oc_cut[p];
+    logic       settled_q;
+    logic [3:0] calm_q;
+    logic [9:0] quiet_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        settled_q <= 1'b0;
+        calm_q    <= '0;
+        quiet_q   <= '0;
+      end else begin
+        settled_q <= !disturb && (settled_q || (phase_on_q[p] && start[p] && cnt == coarse &&
+            fine_ls[p*5+:5] == fine && state[3*p+:3] != OFF && stable_q >= 4'd8 &&
+            calm_q >= 4'd8));
+        if (disturb) calm_q <= '0;
+        else if (calm_q != 4'd15) calm_q <= calm_q + 4'd1;
+        if (disturb) quiet_q <= '0;
+        else if (quiet_q != 10'(Settle)) quiet_q <= quiet_q + 10'd1;
+      end
+    end
+
+    latch_on_offset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        latch[p] && phase_on_q[p] && stable_q >= 4'd3 |-> cnt == latch_cnt)
+    else $error("bvr_dpwm_chk: phase %0d latched at count %0d, expected %0d", p, cnt, latch_cnt);
+
+    start_on_offset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled_q && !disturb |-> start[p] == (cnt == coarse) &&
+        (!start[p] || fine_ls[p*5+:5] == fine))
+    else $error("bvr_dpwm_chk: phase %0d start at count %0d fine %0d, offset %0d", p, cnt,
+                fine_ls[p*5+:5], offset);
+
+    offset_reached :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        quiet_q == 10'(Settle) && phase_on_q[p] |-> settled_q)
+    else $error("bvr_dpwm_chk: phase %0d not on its offset %0d cycles after a change", p,
+                Settle);
   end
 
 endmodule

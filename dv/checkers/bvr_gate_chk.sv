@@ -188,4 +188,93 @@ module bvr_gate_chk (
     ls_q <= bvr_gate_ls_o;
   end
 
+  // ---------------------------------------------------------------------------
+  // Dead times as concurrent assertions
+  // ---------------------------------------------------------------------------
+  // The same rules as the dead-time proof harness, on registered history. An
+  // LS turn-on counts as an HL dead time only when HS was on since LS last
+  // went off, because a cut in DEAD_LH puts LS back on with HS never on.
+  for (genvar p = 0; p < Phases; p++) begin : g_dead
+    logic              hs_last_q;
+    logic              ls_last_q;
+    logic        [8:0] hs_age_q;
+    logic        [8:0] ls_age_q;
+    logic        [4:0] hs_off_fine_q;
+    logic        [4:0] ls_off_fine_q;
+    logic              hs_seen_q;
+    logic        [7:0] pend_lh_q;
+    logic        [7:0] pend_hl_q;
+    logic        [7:0] cur_lh_q;
+    logic        [7:0] cur_hl_q;
+
+    wire               hs = bvr_gate_hs_o[p];
+    wire               ls = bvr_gate_ls_o[p];
+    wire         [4:0] fine_hs = bvr_fine_hs_o[p*5+:5];
+    wire         [4:0] fine_ls = bvr_fine_ls_o[p*5+:5];
+    wire               hs_fall = hs_last_q && !hs;
+    wire               ls_fall = ls_last_q && !ls;
+    wire               hs_rise = !hs_last_q && hs;
+    wire               ls_rise = !ls_last_q && ls;
+    wire         [8:0] hs_age = hs_fall ? 9'd0 : (hs_age_q == 9'd511) ? 9'd511 : hs_age_q + 9'd1;
+    wire         [8:0] ls_age = ls_fall ? 9'd0 : (ls_age_q == 9'd511) ? 9'd511 : ls_age_q + 9'd1;
+    wire         [4:0] hs_off_fine = hs_fall ? fine_hs : hs_off_fine_q;
+    wire         [4:0] ls_off_fine = ls_fall ? fine_ls : ls_off_fine_q;
+    wire signed [15:0] gap_lh = $signed({2'b00, ls_age, 5'd0}) + $signed({11'd0, fine_hs}) -
+        $signed({11'd0, ls_off_fine});
+    wire signed [15:0] gap_hl = $signed({2'b00, hs_age, 5'd0}) + $signed({11'd0, fine_ls}) -
+        $signed({11'd0, hs_off_fine});
+    wire         [7:0] floor_lh = bvr_opt_floor_lh[p*8+:8];
+    wire         [7:0] floor_hl = bvr_opt_floor_hl[p*8+:8];
+    wire         [7:0] cur_lh = bvr_dpwm_start[p] ? pend_lh_q : cur_lh_q;
+    wire         [7:0] cur_hl = bvr_dpwm_start[p] ? pend_hl_q : cur_hl_q;
+
+    always_ff @(posedge clk) begin
+      if (!running) begin
+        hs_last_q          <= 1'b0;
+        ls_last_q          <= 1'b0;
+        hs_age_q      <= 9'd0;
+        ls_age_q      <= 9'd0;
+        hs_off_fine_q <= 5'd0;
+        ls_off_fine_q <= 5'd0;
+        hs_seen_q     <= 1'b0;
+        pend_lh_q     <= 8'(HardFloor);
+        pend_hl_q     <= 8'(HardFloor);
+        cur_lh_q      <= 8'(HardFloor);
+        cur_hl_q      <= 8'(HardFloor);
+      end else begin
+        hs_last_q          <= hs;
+        ls_last_q          <= ls;
+        hs_age_q      <= hs_age;
+        ls_age_q      <= ls_age;
+        hs_off_fine_q <= hs_off_fine;
+        ls_off_fine_q <= ls_off_fine;
+        hs_seen_q     <= ls_fall ? hs : (hs_seen_q || hs);
+        if (bvr_dpwm_latch[p]) begin
+          pend_lh_q <= 8'(eff_floor(floor_lh));
+          pend_hl_q <= 8'(eff_floor(floor_hl));
+        end
+        cur_lh_q <= cur_lh;
+        cur_hl_q <= cur_hl;
+      end
+    end
+
+    turn_on_after_off_lh :
+    assert property (@(posedge clk) disable iff (!running) hs_rise |-> !ls && gap_lh >= 0)
+    else $error("bvr_gate_chk: phase %0d HS on %0d ticks after LS off", p, gap_lh);
+
+    turn_on_after_off_hl :
+    assert property (@(posedge clk) disable iff (!running) ls_rise |-> !hs && gap_hl >= 0)
+    else $error("bvr_gate_chk: phase %0d LS on %0d ticks after HS off", p, gap_hl);
+
+    dead_lh_floor :
+    assert property (@(posedge clk) disable iff (!running)
+        hs_rise |-> gap_lh >= $signed({8'd0, cur_lh}))
+    else $error("bvr_gate_chk: phase %0d DT_LH %0d ticks below floor %0d", p, gap_lh, cur_lh);
+
+    dead_hl_floor :
+    assert property (@(posedge clk) disable iff (!running)
+        ls_rise && hs_seen_q |-> gap_hl >= $signed({8'd0, cur_hl}))
+    else $error("bvr_gate_chk: phase %0d DT_HL %0d ticks below floor %0d", p, gap_hl, cur_hl);
+  end
+
 endmodule

@@ -32,15 +32,22 @@ module tb_dpwm;
 
 endmodule
 
-bind bvr_dpwm bvr_dpwm_chk u_dpwm_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .period (bvr_dpwm_period_o),
-    .cnt    (bvr_dpwm_cnt_o),
-    .gate_hs(bvr_dpwm_gate_hs_o),
-    .gate_ls(bvr_dpwm_gate_ls_o),
-    .fine_hs(bvr_dpwm_fine_hs_o),
-    .fine_ls(bvr_dpwm_fine_ls_o),
-    .start  (bvr_dpwm_start_o),
-    .state  (bvr_dpwm_state_o)
+bind bvr_dpwm bvr_dpwm_chk #(
+    .RAILS(RAILS)
+) u_dpwm_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .period  (bvr_dpwm_period_o),
+    .cnt     (bvr_dpwm_cnt_o),
+    .gate_hs (bvr_dpwm_gate_hs_o),
+    .gate_ls (bvr_dpwm_gate_ls_o),
+    .fine_hs (bvr_dpwm_fine_hs_o),
+    .fine_ls (bvr_dpwm_fine_ls_o),
+    .start   (bvr_dpwm_start_o),
+    .state   (bvr_dpwm_state_o),
+    .latch   (bvr_dpwm_latch_o),
+    .phase_on(bvr_seq_phase_on_i),
+    .all_off (bvr_seq_all_off_i),
+    .crowbar (bvr_seq_crowbar_i),
+    .oc_cut  (bvr_prot_oc_cut_i)
 );
