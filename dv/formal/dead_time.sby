@@ -13,7 +13,8 @@ short_fault: mode bmc
 short_fault: depth 16
 
 [engines]
-smtbmc yices
+short_fault: abc bmc3
+held_fault: smtbmc yices
 
 [script]
 held_fault:  read_slang -I include fv_dead_time.sv bvr_dpwm_phase.v bvr_dtopt_edge.v --top fv_dead_time

@@ -20,7 +20,7 @@ four_two_5
 
 [options]
 mode prove
-depth 4
+depth 3
 
 [engines]
 smtbmc yices
