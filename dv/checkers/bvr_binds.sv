@@ -170,3 +170,23 @@ bind bvr_dpwm bvr_dpwm_chk #(
 bind bvr_comp bvr_comp_chk #(.RAILS(RAILS)) u_comp_chk (.*);
 
 bind bvr_pwrest bvr_pwrest_chk #(.RAILS(RAILS)) u_pwrest_chk (.*);
+
+bind bvr_dtopt bvr_dtopt_move_chk #(
+    .RAILS(RAILS)
+) u_dtopt_move_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .period     (bvr_dpwm_period_i),
+    .dt_wr      (bvr_regs_dt_wr_i),
+    .floor_wr   (bvr_regs_floor_wr_i),
+    .shoot      (bvr_prot_shoot_i),
+    .shoot_hold (shoot_hold_q),
+    .live_lh    (bvr_opt_dt_lh_o),
+    .live_hl    (bvr_opt_dt_hl_o),
+    .floor_lh   (bvr_opt_floor_lh_o),
+    .floor_hl   (bvr_opt_floor_hl_o),
+    .band_load  (band_load),
+    .opt_wr     (opt_wr),
+    .member     (opt_member),
+    .group_start(bvr_opt_group_start_o)
+);

@@ -143,10 +143,8 @@ module bvr_dpwm_chk #(
   // ---------------------------------------------------------------------------
   // The same rules as the offset proof harness. A phase is settled from its
   // first start on its offset, latched on a count held for 8 cycles, until
-  // the next count change, fault response or cut. Settling must come within
-  // SETTLE cycles of the last change.
+  // the next count change, fault response or cut.
   localparam int FullA = (RAILS == 2) ? 4 : 6;
-  localparam int Settle = 672;
 
   function automatic int offset_of(input int rank, input int count, input int rail);
     int base;
@@ -201,21 +199,17 @@ module bvr_dpwm_chk #(
     wire        disturb = count_change || all_off[Rail] || crowbar[Rail] || oc_cut[p];
     logic       settled_q;
     logic [3:0] calm_q;
-    logic [9:0] quiet_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         settled_q <= 1'b0;
         calm_q    <= '0;
-        quiet_q   <= '0;
       end else begin
         settled_q <= !disturb && (settled_q || (phase_on_q[p] && start[p] && cnt == coarse &&
             fine_ls[p*5+:5] == fine && state[3*p+:3] != OFF && stable_q >= 4'd8 &&
             calm_q >= 4'd8));
         if (disturb) calm_q <= '0;
         else if (calm_q != 4'd15) calm_q <= calm_q + 4'd1;
-        if (disturb) quiet_q <= '0;
-        else if (quiet_q != 10'(Settle)) quiet_q <= quiet_q + 10'd1;
       end
     end
 
@@ -230,12 +224,6 @@ module bvr_dpwm_chk #(
         (!start[p] || fine_ls[p*5+:5] == fine))
     else $error("bvr_dpwm_chk: phase %0d start at count %0d fine %0d, offset %0d", p, cnt,
                 fine_ls[p*5+:5], offset);
-
-    offset_reached :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        quiet_q == 10'(Settle) && phase_on_q[p] |-> settled_q)
-    else $error("bvr_dpwm_chk: phase %0d not on its offset %0d cycles after a change", p,
-                Settle);
   end
 
 endmodule

@@ -28,6 +28,7 @@
 `include "bvr_seq_chk.sv"
 `include "bvr_dtopt_chk.sv"
 `include "bvr_opt_chk.sv"
+`include "bvr_dtopt_move_chk.sv"
 `include "bvr_opt_ref.sv"
 `include "bvr_binds.sv"
 `endif
