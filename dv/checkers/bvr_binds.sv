@@ -198,5 +198,6 @@ bind bvr_dtopt bvr_dtopt_move_chk #(
     .band_load  (band_load),
     .opt_wr     (opt_wr),
     .member     (opt_member),
-    .group_start(bvr_opt_group_start_o)
+    .group_start(bvr_opt_group_start_o),
+    .group_first(bvr_opt_group_first_o)
 );

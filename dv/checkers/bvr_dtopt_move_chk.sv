@@ -19,7 +19,8 @@ module bvr_dtopt_move_chk #(
     input logic [RAILS-1:0] band_load,
     input logic [     11:0] opt_wr,
     input logic [     11:0] member,
-    input logic             group_start
+    input logic             group_start,
+    input logic             group_first
 );
 
   // ---------------------------------------------------------------------------
@@ -33,6 +34,12 @@ module bvr_dtopt_move_chk #(
     if (!rst_n) group_q <= '0;
     else if (group_start) group_q <= member;
   end
+
+  // Every group of a decision runs on the edges of its first group
+  one_group_per_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) group_start && !group_first |->
+      member == group_q)
+  else $error("bvr_dtopt_move_chk: group %03h inside a decision on group %03h", member, group_q);
 
   moves_in_group :
   assert property (@(posedge clk) disable iff (!rst_n) (|opt_wr) |-> (opt_wr & ~group) == '0)

@@ -20,10 +20,7 @@ module fv_dtopt_move #(
     input wire [11:0] opt_wr,
     input wire [11:0] member,
     input wire        group_start,
-    input wire        group_abort,
-    input wire        apply_b,
-    input wire        apply_a,
-    input wire        verdict_vld,
+    input wire        group_first,
     input wire [11:0] pending_backoff
 );
 
@@ -41,23 +38,9 @@ module fv_dtopt_move #(
   always @* if (first_q) assume (!rst_n);
 
   // ---------------------------------------------------------------------------
-  // Estimator
-  // ---------------------------------------------------------------------------
-  // The estimator returns the group to A before its verdict is ready
-  // (Interface Specification, section 10.1).
-  reg b_applied_q;
-
-  always @(posedge clk) begin
-    if (!rst_n || group_abort) b_applied_q <= 1'b0;
-    else if (period && apply_b) b_applied_q <= 1'b1;
-    else if (period && apply_a) b_applied_q <= 1'b0;
-  end
-
-  always @* if (b_applied_q || (period && apply_b)) assume (!verdict_vld);
-
-  // ---------------------------------------------------------------------------
   // Group of the running decision
   // ---------------------------------------------------------------------------
+  // Every group of a decision runs on the edges of its first group.
   reg [11:0] group_q;
 
   always @(posedge clk) begin
@@ -67,9 +50,12 @@ module fv_dtopt_move #(
 
   wire [11:0] group = group_start ? member : group_q;
 
-  wire one_edge = (member & (member - 12'd1)) == 12'd0;
-  wire one_rail = ((member & RAIL1_EDGES) == 12'd0) || ((member & ~RAIL1_EDGES) == 12'd0);
-  wire one_type = ((member & LH_EDGES) == 12'd0) || ((member & HL_EDGES) == 12'd0);
+  function automatic legal_group(input [11:0] edges);
+    legal_group = (edges != 12'd0) &&
+        (((edges & RAIL1_EDGES) == 12'd0) || ((edges & ~RAIL1_EDGES) == 12'd0)) &&
+        (((edges & (edges - 12'd1)) == 12'd0) || ((edges & LH_EDGES) == 12'd0) ||
+         ((edges & HL_EDGES) == 12'd0));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Events and the store one cycle after a boundary
@@ -140,7 +126,8 @@ module fv_dtopt_move #(
 
   always @* begin
     if (rst_n && !first_q) begin
-      if (group_start) assert (member != 12'd0 && one_rail && (one_edge || one_type));
+      if (group_start) assert (legal_group(member));
+      if (group_start && !group_first) assert (member == group_q);
       assert ((opt_wr & ~group) == 12'd0);
     end
   end
@@ -150,24 +137,35 @@ module fv_dtopt_move #(
   // ---------------------------------------------------------------------------
   // Proved with the properties, they close the induction step.
   localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SELECT = 3'd1;
+  localparam [2:0] ST_PREP = 3'd2;
+  localparam [2:0] ST_CHECK = 3'd3;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_DECIDE = 3'd5;
+  localparam [2:0] ST_LOAD = 3'd6;
+  localparam [2:0] ST_WAIT = 3'd7;
 
   wire [ 2:0] ctrl_state = u_ctrl.state_q;
   wire [11:0] ctrl_member = u_ctrl.member_q;
   wire [11:0] ctrl_in_b = u_ctrl.in_b_q;
   wire        ctrl_accept = u_ctrl.accept_pend_q;
+  wire        ctrl_open = u_ctrl.open_q;
+  wire        preparing = (ctrl_state == ST_SELECT || ctrl_state == ST_LOAD ||
+                           ctrl_state == ST_PREP || ctrl_state == ST_CHECK);
 
   integer i;
 
   always @* begin
     if (rst_n && !first_q) begin
-      if (ctrl_state == ST_RUN || ctrl_state == ST_DECIDE || ctrl_accept)
+      if (ctrl_state == ST_RUN || ctrl_state == ST_DECIDE || ctrl_state == ST_WAIT ||
+          ctrl_open || ctrl_accept || ctrl_in_b != 12'd0)
         assert (ctrl_member == group);
+      if (group_q != 12'd0) assert (legal_group(group_q));
       if (ctrl_accept) assert (ctrl_state == ST_IDLE);
-      if (ctrl_state != ST_RUN) assert (ctrl_in_b == 12'd0);
+      if (preparing) assert (ctrl_in_b == 12'd0 && !ctrl_accept);
+      if (ctrl_state == ST_RUN || ctrl_state == ST_WAIT || ctrl_state == ST_DECIDE)
+        assert (ctrl_open);
       assert ((ctrl_in_b & ~ctrl_member) == 12'd0);
-      if (ctrl_in_b != 12'd0) assert (b_applied_q);
       for (i = 0; i < 6; i = i + 1) begin
         if (pending_backoff[2*i] || pending_backoff[2*i+1]) assert (events_q[i]);
         assert (floor_lh[i*8+:8] <= 8'd205 && floor_hl[i*8+:8] <= 8'd205);
@@ -198,9 +196,6 @@ bind bvr_dtopt fv_dtopt_move #(
     .opt_wr     (opt_wr),
     .member     (opt_member),
     .group_start(bvr_opt_group_start_o),
-    .group_abort(bvr_opt_group_abort_o),
-    .apply_b    (bvr_pe_apply_b_i),
-    .apply_a    (bvr_pe_apply_a_i),
-    .verdict_vld(bvr_pe_verdict_vld_i),
+    .group_first(bvr_opt_group_first_o),
     .pending_backoff(pend_edge_q)
 );
