@@ -5,17 +5,17 @@
 module fv_apb #(
     parameter integer RAILS = 1
 ) (
-    input wire              clk,
-    input wire              rst_n,
-    input wire              bvr_psel_i,
-    input wire              bvr_penable_i,
-    input wire              bvr_pwrite_i,
-    input wire [      11:0] bvr_paddr_i,
-    input wire [       3:0] bvr_pstrb_i,
-    input wire              bvr_pready_o,
-    input wire              bvr_pslverr_o,
-    input wire              apb_write,
-    input wire [       255:0] wsel
+    input wire         clk,
+    input wire         rst_n,
+    input wire         bvr_psel_i,
+    input wire         bvr_penable_i,
+    input wire         bvr_pwrite_i,
+    input wire [ 11:0] bvr_paddr_i,
+    input wire [  3:0] bvr_pstrb_i,
+    input wire         bvr_pready_o,
+    input wire         bvr_pslverr_o,
+    input wire         apb_write,
+    input wire [255:0] wsel
 );
 
   // Wide enough for every write select of the register block, which the port

@@ -5,23 +5,23 @@
 module fv_dtopt_move #(
     parameter integer RAILS = 1
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        period,
-    input wire [ 5:0] dt_wr,
-    input wire [ 5:0] floor_wr,
-    input wire [ 5:0] shoot,
-    input wire [ 5:0] shoot_hold,
-    input wire [47:0] live_lh,
-    input wire [47:0] live_hl,
-    input wire [47:0] floor_lh,
-    input wire [47:0] floor_hl,
+    input wire             clk,
+    input wire             rst_n,
+    input wire             period,
+    input wire [      5:0] dt_wr,
+    input wire [      5:0] floor_wr,
+    input wire [      5:0] shoot,
+    input wire [      5:0] shoot_hold,
+    input wire [     47:0] live_lh,
+    input wire [     47:0] live_hl,
+    input wire [     47:0] floor_lh,
+    input wire [     47:0] floor_hl,
     input wire [RAILS-1:0] band_load,
-    input wire [11:0] opt_wr,
-    input wire [11:0] member,
-    input wire        group_start,
-    input wire        group_first,
-    input wire [11:0] pending_backoff
+    input wire [     11:0] opt_wr,
+    input wire [     11:0] member,
+    input wire             group_start,
+    input wire             group_first,
+    input wire [     11:0] pending_backoff
 );
 
   localparam [11:0] LH_EDGES = 12'b0101_0101_0101;
