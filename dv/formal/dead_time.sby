@@ -1,6 +1,8 @@
 # =============================================================================
 # dead_time.sby : dead times at the gates against their floors
 # =============================================================================
+# held_fault proves the floors with all-off lasting two cycles or more.
+# short_fault is bounded to depth 16 and shows the one-cycle all-off case.
 
 [tasks]
 held_fault
@@ -13,7 +15,8 @@ short_fault: mode bmc
 short_fault: depth 16
 
 [engines]
-smtbmc yices
+short_fault: abc bmc3
+held_fault: smtbmc yices
 
 [script]
 held_fault:  read_slang -I include fv_dead_time.sv bvr_dpwm_phase.v bvr_dtopt_edge.v --top fv_dead_time
