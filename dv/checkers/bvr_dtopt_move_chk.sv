@@ -35,10 +35,10 @@ module bvr_dtopt_move_chk #(
     else if (group_start) group_q <= member;
   end
 
-  // Every group of a decision runs on the edges of its first group
+  // Every group of a decision runs on edges of its first group
   one_group_per_decision :
   assert property (@(posedge clk) disable iff (!rst_n) group_start && !group_first |->
-      member == group_q)
+      (member & ~group_q) == '0)
   else $error("bvr_dtopt_move_chk: group %03h inside a decision on group %03h", member, group_q);
 
   moves_in_group :

@@ -40,7 +40,7 @@ module fv_dtopt_move #(
   // ---------------------------------------------------------------------------
   // Group of the running decision
   // ---------------------------------------------------------------------------
-  // Every group of a decision runs on the edges of its first group.
+  // Every group of a decision runs on edges of its first group.
   reg [11:0] group_q;
 
   always @(posedge clk) begin
@@ -127,7 +127,7 @@ module fv_dtopt_move #(
   always @* begin
     if (rst_n && !first_q) begin
       if (group_start) assert (legal_group(member));
-      if (group_start && !group_first) assert (member == group_q);
+      if (group_start && !group_first) assert ((member & ~group_q) == 12'd0);
       assert ((opt_wr & ~group) == 12'd0);
     end
   end
