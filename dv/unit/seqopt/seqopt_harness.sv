@@ -185,6 +185,8 @@ module seqopt_harness #(
   logic [     17:0] opt_learn;
   logic [      4:0] opt_group;
   logic [      7:0] opt_step;
+  logic             opt_group_order;
+  logic             opt_group_first;
 
   bvr_dtopt #(
       .RAILS(RAILS)
@@ -214,6 +216,8 @@ module seqopt_harness #(
       .bvr_regs_opt_step_i  (8'd16),
       .bvr_regs_opt_step_max_i(8'd64),
       .bvr_regs_opt_conv_i  (8'd4),
+      .bvr_regs_opt_trim_step_max_i(8'd16),
+      .bvr_regs_opt_pairs_i (4'd2),
       .bvr_regs_learn_sel_i (5'd0),
       .bvr_pe_busy_i        (1'b0),
       .bvr_pe_apply_b_i     (1'b0),
@@ -224,6 +228,7 @@ module seqopt_harness #(
       .bvr_pe_verdict_vld_i (1'b0),
       .bvr_pe_verdict_i     (2'd0),
       .bvr_pe_group_flag_i  (1'b0),
+      .bvr_pe_pair_done_i   (1'b0),
       .bvr_opt_dt_lh_o      (opt_dt_lh),
       .bvr_opt_dt_hl_o      (opt_dt_hl),
       .bvr_opt_floor_lh_o   (opt_floor_lh),
@@ -232,6 +237,8 @@ module seqopt_harness #(
       .bvr_opt_shoot_fault_o(opt_shoot_fault),
       .bvr_opt_group_start_o(opt_group_start),
       .bvr_opt_group_abort_o(opt_group_abort),
+      .bvr_opt_group_order_o(opt_group_order),
+      .bvr_opt_group_first_o(opt_group_first),
       .bvr_opt_converged_o  (opt_converged),
       .bvr_opt_trim_settled_o (opt_trim_settled),
       .bvr_opt_decisions_o  (opt_decisions),
