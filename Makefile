@@ -18,7 +18,7 @@ ifeq ($(filter-out dumb,$(TERM)),)
 export TERM  := xterm
 endif
 
-.PHONY: ci lint elab test long mutants synth clean
+.PHONY: ci lint elab test coverage long mutants synth clean
 
 # -----------------------------------------------------------------------------
 # CI, in order, stopping at the first failure
@@ -75,7 +75,9 @@ elab:
 # Simulation
 # -----------------------------------------------------------------------------
 # The Python models regenerate the committed test inputs and check the
-# compensator's fixed-point error against SciPy's lfilter.
+# compensator's fixed-point error against SciPy's lfilter. Tests run with
+# coverage, and the unit testbenches are also built without it for the
+# mutant runner to reuse.
 test:
 	@python3 dv/models/comp_lfilter.py
 	@python3 dv/models/pwrest_model.py
@@ -85,7 +87,14 @@ test:
 	  echo "test: the models no longer match the committed test inputs"; \
 	  git diff --stat -- dv/tests/cases; exit 1; fi
 	@python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --results $(OUT)/test/results.txt
+	  --results $(OUT)/test/results.txt --coverage $(OUT)/test/coverage --plain-units
+
+# -----------------------------------------------------------------------------
+# Coverage of the data written by make test
+# -----------------------------------------------------------------------------
+coverage:
+	@python3 dv/coverage/report.py --data $(OUT)/test/coverage \
+	  --results $(OUT)/test/results.txt --out $(OUT)/coverage
 
 # Long runs outside CI
 long:

@@ -6,6 +6,7 @@
 import argparse
 import filecmp
 import glob
+import hashlib
 import heapq
 import os
 import queue
@@ -37,6 +38,15 @@ VERILATOR_FLAGS = [
 # because here it compiles about a fifth faster and runs no slower. The dry
 # runs that decide which objects can be reused get the same setting.
 MAKE_VARIABLES = ["OPT_FAST=-O1"]
+
+# Coverage builds count lines, branches and the cover points of the bound
+# checkers. The testbench and its models are switched off in the config file,
+# because their points are not reported and would only slow the runs.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/testbench.vlt"]
+COVERAGE_SOURCES = ["rtl", "dv", "sw"]
+COVERAGE_IGNORED = re.compile(r"(^dv/mutants/|^dv/tests/long/|^dv/tests/durations\.txt$"
+                              r"|^dv/tests/known_failures\.txt$|^dv/coverage/(?!testbench)"
+                              r"|__pycache__)")
 TOP_BUILDS = {"6p": 1, "4p2": 2}
 TOP_INCLUDES = ["rtl/include", "dv/tb", "dv/models", "dv/checkers", "dv/tests"]
 ERROR_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed")
@@ -138,8 +148,10 @@ def packages_first(files):
     return sorted(files, key=lambda name: (not name.endswith("_pkg.sv"), name))
 
 
-def build_command(root, build, obj_dir, jobs):
+def build_command(root, build, obj_dir, jobs, coverage=False):
     command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs), "-Mdir", obj_dir]
+    if coverage:
+        command += COVERAGE_FLAGS
     if build in TOP_BUILDS:
         command += [f"-DBVR_RAILS={TOP_BUILDS[build]}", "--top-module", "tb_top"]
         command += [f"-I{folder}" for folder in TOP_INCLUDES]
@@ -245,14 +257,15 @@ def reuse_objects(obj_dir, previous, makefile):
     return len(reused)
 
 
-def build_one(root, out, build, jobs, reuse):
+def build_one(root, out, build, jobs, reuse, coverage=False):
     if build not in TOP_BUILDS and not build.startswith("unit-"):
         return None, f"unknown build '{build}'"
-    obj_dir = os.path.abspath(os.path.join(out, "obj", build))
+    folder = "obj-cov" if coverage else "obj"
+    obj_dir = os.path.abspath(os.path.join(out, folder, build))
     os.makedirs(obj_dir, exist_ok=True)
-    command, top = build_command(root, build, obj_dir, jobs)
+    command, top = build_command(root, build, obj_dir, jobs, coverage)
     makefile = f"V{top}.mk"
-    log = os.path.join(out, f"{build}.build.log")
+    log = os.path.join(out, f"{build}{'.cov' if coverage else ''}.build.log")
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n\n")
         handle.flush()
@@ -260,10 +273,10 @@ def build_one(root, out, build, jobs, reuse):
                                 stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL).returncode
         if status == 0:
-            for folder in reuse:
-                reused = reuse_objects(obj_dir, os.path.join(folder, build), makefile)
+            for previous in reuse:
+                reused = reuse_objects(obj_dir, os.path.join(previous, build), makefile)
                 if reused:
-                    handle.write(f"\n{reused} objects taken from {folder}/{build}\n\n")
+                    handle.write(f"\n{reused} objects taken from {previous}/{build}\n\n")
                     break
             handle.flush()
             status = subprocess.run(["make", "-C", obj_dir, "-f", makefile, "-j", str(jobs)]
@@ -280,11 +293,14 @@ def build_one(root, out, build, jobs, reuse):
 # -----------------------------------------------------------------------------
 # A run is stopped early only when --stop-on-fail has seen another test fail,
 # and it is then reported as STOPPED, never as a pass.
-def run_one(root, out, binary, key, plusargs, timeout, stop):
+def run_one(root, out, binary, key, plusargs, timeout, stop, coverage=None):
     build, name, seed = key
     log = os.path.join(out, f"{build}-{name}-{seed}.log")
     command = [binary, f"+TEST={name}", f"+SEED={seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + plusargs
+    if coverage:
+        command.append("+verilator+coverage+file+"
+                       + os.path.join(coverage, f"{build}-{name}-{seed}.dat"))
     start = time.monotonic()
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=root, stdout=handle,
@@ -334,9 +350,15 @@ def schedule(root, out, tests, builds, durations, args):
         heapq.heappush(ready, (-priority, order, item))
         order += 1
 
+    # Plain unit builds run no test and are only kept for the mutant runner,
+    # so they start last.
     for build in sorted(builds):
         push(seconds(build_key(build), UNKNOWN_BUILD_SECONDS) + longest.get(build, 0.0),
-             ("build", build))
+             ("build", build, bool(args.coverage)))
+    if args.coverage and args.plain_units:
+        for build in sorted(builds):
+            if build.startswith("unit-"):
+                push(0.0, ("build", build, False))
 
     free = args.jobs
     running = 0
@@ -354,11 +376,12 @@ def schedule(root, out, tests, builds, durations, args):
             began = time.monotonic()
             try:
                 if item[0] == "build":
-                    outcome = build_one(root, out, item[1], args.build_jobs, args.reuse)
+                    outcome = build_one(root, out, item[1], args.build_jobs, args.reuse,
+                                        item[2])
                 else:
                     key = item[1]
                     outcome = run_one(root, out, binaries[key[0]], key, tests[key],
-                                      args.timeout, stop)
+                                      args.timeout, stop, args.coverage)
             except Exception as error:
                 name = item[1] if item[0] == "build" else " ".join(item[1])
                 print(f"error: {name}: {error}", flush=True)
@@ -384,6 +407,13 @@ def schedule(root, out, tests, builds, durations, args):
         item, slots, outcome, elapsed = done.get()
         free += slots
         running -= 1
+
+        if item[0] == "build" and args.coverage and not item[2]:
+            binary, error = outcome
+            if error:
+                build_errors[item[1] + " plain"] = error
+            print(f"BUILD   {item[1]} plain: {error or 'ok'} ({elapsed:.1f} s)", flush=True)
+            continue
 
         if item[0] == "build":
             build = item[1]
@@ -420,6 +450,23 @@ def schedule(root, out, tests, builds, durations, args):
 
 
 # -----------------------------------------------------------------------------
+# Coverage sources
+# -----------------------------------------------------------------------------
+def source_digest(root):
+    lines = []
+    for top in COVERAGE_SOURCES:
+        for folder, _, files in sorted(os.walk(os.path.join(root, top))):
+            for name in sorted(files):
+                path = os.path.relpath(os.path.join(folder, name), root)
+                if COVERAGE_IGNORED.search(path):
+                    continue
+                with open(os.path.join(root, path), "rb") as handle:
+                    digest = hashlib.sha256(handle.read()).hexdigest()
+                lines.append(f"{digest}  {path}\n")
+    return "".join(lines)
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
@@ -442,6 +489,10 @@ def main():
                         help="obj folder of an earlier run whose unchanged objects are copied in")
     parser.add_argument("--results", metavar="FILE",
                         help="write one '<verdict> <build> <test> <seed> [plusargs]' line per test")
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="build with coverage and write one data file per test to DIR")
+    parser.add_argument("--plain-units", action="store_true",
+                        help="with --coverage, also build every unit testbench without it")
     args = parser.parse_args()
     args.jobs = max(1, args.jobs)
     args.build_jobs = max(1, args.build_jobs or args.jobs // 2)
@@ -470,6 +521,15 @@ def main():
             print(f"error: {problem}")
         print(f"error: no tests listed in {', '.join(lists)}, nothing was checked")
         return 1
+
+    # A coverage run starts from an empty folder and records the sources it
+    # was built from, so that the report can tell stale data.
+    if args.coverage:
+        args.coverage = os.path.abspath(args.coverage)
+        shutil.rmtree(args.coverage, ignore_errors=True)
+        os.makedirs(args.coverage)
+        with open(os.path.join(args.coverage, "sources.txt"), "w") as handle:
+            handle.write(source_digest(root))
 
     # Build and run
     durations = read_durations(os.path.join(root, args.durations))

@@ -155,3 +155,126 @@ bind bvr_dpwm bvr_dpwm_chk u_dpwm_chk (
 bind bvr_comp bvr_comp_chk #(.RAILS(RAILS)) u_comp_chk (.*);
 
 bind bvr_pwrest bvr_pwrest_chk #(.RAILS(RAILS)) u_pwrest_chk (.*);
+
+// -----------------------------------------------------------------------------
+// Cover points of the verification plan
+// -----------------------------------------------------------------------------
+bind bvr_top bvr_cover_chk #(
+    .RAILS(RAILS)
+) u_cover_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .bvr_dpwm_period     (bvr_dpwm_period),
+    .bvr_dpwm_cnt        (bvr_dpwm_cnt),
+    .bvr_dpwm_state      (bvr_dpwm_state),
+    .bvr_seq_state       (bvr_seq_state),
+    .bvr_seq_nactive     (bvr_seq_nactive),
+    .bvr_seq_crowbar     (bvr_seq_crowbar),
+    .bvr_seq_fault       (bvr_seq_fault),
+    .bvr_pe_busy         (bvr_pe_busy),
+    .bvr_prot_shoot      (bvr_prot_shoot),
+    .bvr_prot_oc_cut     (bvr_prot_oc_cut),
+    .bvr_fe_rej_evt      (bvr_fe_rej_evt),
+    .bvr_regs_cnt_clr    (bvr_regs_cnt_clr),
+    .bvr_regs_commit_read(u_regs.commit_read),
+    .bvr_psel_i          (bvr_psel_i),
+    .bvr_penable_i       (bvr_penable_i),
+    .bvr_pwrite_i        (bvr_pwrite_i),
+    .bvr_paddr_i         (bvr_paddr_i),
+    .bvr_pready_o        (bvr_pready_o),
+    .bvr_pslverr_o       (bvr_pslverr_o)
+);
+
+bind bvr_pwrest bvr_cover_pe_chk #(
+    .RAILS (RAILS),
+    .LOAD_W(LOAD_W)
+) u_cover_pe_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .open                  (open),
+    .close                 (close),
+    .seq_d                 (seq_d),
+    .seq_q                 (seq_q),
+    .win_q                 (win_q),
+    .busy_q                (busy_q),
+    .hist_vld_q            (hist_vld_q),
+    .rej_over              (rej_over),
+    .c2_vld_q              (c2_vld_q),
+    .c2_flag_q             (c2_flag_q),
+    .c2_cmp_q              (c2_cmp_q),
+    .over                  (over),
+    .state_q               (state_q),
+    .nactive_q             (nactive_q),
+    .band_q                (band_q),
+    .load_acc_q            (load_acc_q),
+    .bvr_fe_err_vld_i      (bvr_fe_err_vld_i),
+    .bvr_fe_verr_i         (bvr_fe_verr_i),
+    .bvr_seq_state_i       (bvr_seq_state_i),
+    .bvr_seq_nactive_i     (bvr_seq_nactive_i),
+    .bvr_opt_band_i        (bvr_opt_band_i),
+    .bvr_prot_shoot_i      (bvr_prot_shoot_i),
+    .bvr_regs_dt_wr_i      (bvr_regs_dt_wr_i),
+    .bvr_regs_floor_wr_i   (bvr_regs_floor_wr_i),
+    .bvr_regs_err_band_i   (bvr_regs_err_band_i),
+    .bvr_regs_pe_var_load_i(bvr_regs_pe_var_load_i),
+    .bvr_pe_verdict_vld_o  (bvr_pe_verdict_vld_o),
+    .bvr_pe_group_flag_o   (bvr_pe_group_flag_o)
+);
+
+bind bvr_dtopt_ctrl bvr_cover_opt_chk #(
+    .RAILS(RAILS)
+) u_cover_opt_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .period_i    (period_i),
+    .enable_i    (enable_i),
+    .shoot_i     (shoot_i),
+    .band_load_i (band_load_i),
+    .regulate    (regulate),
+    .state_q     (state_q),
+    .rail_q      (rail_q),
+    .verdict_q   (verdict_q),
+    .group_flag_q(group_flag_q),
+    .moved_cur_q (moved_cur_q),
+    .early_cur_q (early_cur_q),
+    .step_cur_q  (step_cur_q),
+    .step_limit  (step_limit),
+    .moving      (moving),
+    .decided     (decided),
+    .new_conv    (new_conv),
+    .common_q    (common_q),
+    .conv_q      (conv_q),
+    .slot_q      (slot_q)
+);
+
+bind bvr_dtopt_edge bvr_cover_edge_chk u_cover_edge_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .update_i     (update_i),
+    .opt_wr_i     (opt_wr_i),
+    .band_load_i  (band_load_i),
+    .sw_dt_wr_i   (sw_dt_wr_i),
+    .sw_floor_wr_i(sw_floor_wr_i),
+    .shoot_i      (shoot_i),
+    .shoot_dt_i   (shoot_dt_i),
+    .floor_o      (floor_o)
+);
+
+bind bvr_regs_status bvr_cover_regs_chk u_cover_regs_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .irq_set         (irq_set),
+    .irq_clear       (irq_clear),
+    .irq_status_q    (irq_status_q),
+    .irq_enable_write(irq_enable_write),
+    .pwdata          (pwdata_i[4:0]),
+    .commit_on_pending(|(commit_set & commit_pend_q & ~commit_arm)),
+    .commit_on_armed  (|(commit_set & (commit_arm | commit_armed_q)))
+);
+
+bind bvr_seq_rail bvr_cover_seq_chk u_cover_seq_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fault_clr_i(fault_clr_i),
+    .fault_set  (fault_set)
+);

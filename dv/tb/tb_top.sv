@@ -29,6 +29,7 @@
 `include "bvr_dtopt_chk.sv"
 `include "bvr_opt_chk.sv"
 `include "bvr_opt_ref.sv"
+`include "bvr_cover_chk.sv"
 `include "bvr_binds.sv"
 `endif
 
@@ -515,6 +516,7 @@ module tb_top;
 `include "tests_restart.svh"
 `include "tests_regs.svh"
 `include "tests_race.svh"
+`include "tests_cover.svh"
 `endif
 
   // ---------------------------------------------------------------------------
@@ -593,6 +595,7 @@ module tb_top;
   `BVR_RESTART_TESTS
   `BVR_REGS_TESTS
   `BVR_RACE_TESTS
+  `BVR_COVER_TESTS
 `endif
 
 endmodule

@@ -1,0 +1,295 @@
+// =============================================================================
+// tests_cover.svh : directed tests for verification plan cover points
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Window monitor
+// -----------------------------------------------------------------------------
+int cover_windows;
+int cover_flagged;
+bit cover_last_flagged;
+
+initial begin
+  cover_windows = 0;
+  cover_flagged = 0;
+end
+
+always @(posedge clk) begin
+  if (u_dut.bvr_pe_win_done === 1'b1) begin
+    cover_windows++;
+    cover_last_flagged = u_dut.bvr_pe_win_flag;
+    if (u_dut.bvr_pe_win_flag === 1'b1) cover_flagged++;
+  end
+end
+
+function automatic int cover_nactive(int rail);
+  return (int'(u_dut.bvr_seq_nactive) >> (3 * rail)) & 'h7;
+endfunction
+
+// Two clean windows in a row, within a limit of windows
+task automatic cover_wait_clean(int limit, string what);
+  int clean;
+  int start;
+  clean = 0;
+  start = cover_windows;
+  while (clean < 2) begin
+    int seen;
+    seen = cover_windows;
+    while (cover_windows == seen) @(posedge clk);
+    clean = cover_last_flagged ? 0 : clean + 1;
+    if (cover_windows - start > limit)
+      tb_fail($sformatf("%s: no two clean windows in %0d windows", what, limit));
+  end
+endtask
+
+// The event must flag one of the next windows
+task automatic cover_expect_flag(int windows, string what);
+  int flagged;
+  int seen;
+  flagged = cover_flagged;
+  seen    = cover_windows;
+  while (cover_windows < seen + windows) @(posedge clk);
+  tb_check(cover_flagged > flagged, $sformatf("%s: no window flagged", what));
+  $display("[%0d] %s: %0d of %0d windows flagged", cycle_count, what, cover_flagged - flagged,
+           windows);
+endtask
+
+// Reset between clock edges, gates checked before the next edge
+task automatic cover_reset_now(string what);
+  logic [31:0] data;
+  @(posedge clk);
+  #(1000);
+  rst_n       = 1'b0;
+  rail_en_pin = '0;
+  #(10);
+  tb_check(bvr_gate_hs_o === 6'd0 && bvr_gate_ls_o === 6'd0,
+           $sformatf("%s: gates hs %b ls %b right after reset assertion", what, bvr_gate_hs_o,
+                     bvr_gate_ls_o));
+  repeat (6) @(negedge clk);
+  rst_n = 1'b1;
+  apb_read(BVR_REG_ID, data);
+  tb_check(data == BVR_ID_VALUE, $sformatf("%s: ID reads 0x%08h after reset", what, data));
+  prot_expect_reg(BVR_REG_STATUS, 32'd0, {what, ": STATUS after reset"});
+  prot_expect_reg(BVR_REG_FAULT0, 32'd0, {what, ": FAULT0 after reset"});
+endtask
+
+// -----------------------------------------------------------------------------
+// Every fault cause on rail B, and its phase count shed and added
+// -----------------------------------------------------------------------------
+task automatic test_cover_faults_b();
+  logic [31:0] data;
+  longint      start;
+  int          rail;
+
+  rail = 1;
+
+  if (RAILS != 2) tb_fail("cover_faults_b needs the 4+2 build");
+  prot_start(1);
+
+  // Shed to one phase and add the second back
+  set_force_n(1, 1, 1'b0);
+  wait_periods(40);
+  tb_check(cover_nactive(1) == 1, "rail B not at one phase with FORCE_N = 1");
+  set_force_n(1, 2, 1'b0);
+  wait_periods(40);
+  tb_check(cover_nactive(1) == 2, "rail B not at two phases with FORCE_N = 2");
+  set_force_n(1, 0, 1'b0);
+  check_no_fault(1, "rail B shed and add");
+
+  // Persistent overcurrent on phase 4
+  u_iph_adc.force_code(4, PROT_OC_LIMIT_DA + 60, 1000);
+  prot_expect_fault(1, BVR_FLT_OC, 1'b0, 4 * int'(BVR_RST_OC_PERSIST), "rail B persistent OC");
+  u_iph_adc.force_code(4, 0, 0);
+  prot_restart(1, BVR_FLT_OC, "rail B persistent OC");
+
+  // Overvoltage, crowbar
+  u_err_adc.force_code(rail, PROT_OV_CODE, 1000);
+  prot_expect_fault(1, BVR_FLT_OV, 1'b1, 4, "rail B OV");
+  u_err_adc.force_code(rail, 0, 0);
+  prot_restart(1, BVR_FLT_OV, "rail B OV");
+
+  // Undervoltage
+  u_err_adc.force_code(rail, PROT_UV_CODE, 1000);
+  prot_expect_fault(1, BVR_FLT_UV, 1'b0, 8, "rail B UV");
+  u_err_adc.force_code(rail, 0, 0);
+  prot_restart(1, BVR_FLT_UV, "rail B UV");
+
+  // Stage fault on phase 5
+  inj_stage_fault[5] = 1'b1;
+  wait_cycles(6);
+  inj_stage_fault[5] = 1'b0;
+  prot_expect_fault(1, BVR_FLT_STAGE, 1'b0, 1, "rail B stage fault");
+  prot_restart(1, BVR_FLT_STAGE, "rail B stage fault");
+
+  // Error converter stops answering
+  u_err_adc.no_answer[rail] = 1'b1;
+  prot_expect_fault(1, BVR_FLT_ERR_STALE, 1'b0, 2, "rail B error ADC stale");
+  u_err_adc.no_answer[rail] = 1'b0;
+  prot_restart(1, BVR_FLT_ERR_STALE, "rail B error ADC stale");
+
+  // Error converter frozen on one nonzero code
+  u_err_adc.stuck_code[rail] = PROT_FROZEN_CODE;
+  u_err_adc.stuck_en[rail]   = 1'b1;
+  start = cycle_count;
+  while (rail_state(1) != BVR_RAIL_FAULT) begin
+    @(posedge clk);
+    if (cycle_count - start > 2000 * PROT_PERIOD) tb_fail("rail B frozen code never shut it down");
+  end
+  prot_check_fault_gates(1, 1'b0, "rail B error ADC frozen");
+  prot_expect_reg(BVR_REG_FAULT1, 32'd1 << BVR_FLT_ERR_FROZEN, "FAULT1 after frozen code");
+  u_err_adc.stuck_en[rail] = 1'b0;
+  prot_restart(1, BVR_FLT_ERR_FROZEN, "rail B error ADC frozen");
+
+  // Shoot-through with both floors of phase 4 at 205
+  apb_write(BVR_REG_FLOOR + 12'd16, 32'h0000_CDCD);
+  wait_periods(3);
+  prot_expect_reg(BVR_REG_DT_LIVE + 12'd16, 32'hCDCD_CDCD, "DT_LIVE 4 with floors at 205");
+  @(negedge clk);
+  inj_shoot[4] = 1'b1;
+  wait_cycles(3);
+  @(negedge clk);
+  inj_shoot[4] = 1'b0;
+  prot_expect_fault(1, BVR_FLT_SHOOT, 1'b0, 2, "rail B shoot-through at 205");
+  apb_write(BVR_REG_FLOOR + 12'd16, 32'h0000_0000);
+  prot_restart(1, BVR_FLT_SHOOT, "rail B shoot-through at 205");
+  apb_read(BVR_REG_FAULT0, data);
+  tb_check(data == 32'd0, $sformatf("FAULT0 reads 0x%02h after rail B faults", data));
+endtask
+
+// -----------------------------------------------------------------------------
+// OV crowbar with shed phases in OFF
+// -----------------------------------------------------------------------------
+task automatic test_cover_ov_off();
+  logic [5:0] off_mask;
+  prot_start(0);
+  set_force_n(0, 3, 1'b0);
+  wait_periods(40);
+  off_mask = '0;
+  for (int p = 0; p < 6; p++)
+    if (u_dut.bvr_dpwm_state[3*p+:3] == BVR_PH_OFF) off_mask[p] = 1'b1;
+  tb_check(off_mask == 6'b111000, $sformatf("phases in OFF %b with FORCE_N = 3", off_mask));
+
+  u_err_adc.force_code(0, PROT_OV_CODE, 1000);
+  prot_wait_state(0, BVR_RAIL_FAULT, 4, "OV with shed phases");
+  prot_expect_reg(BVR_REG_FAULT0, 32'd1 << BVR_FLT_OV, "FAULT0 after OV with shed phases");
+  repeat (4 * BVR_PERIOD_CYCLES) begin
+    @(posedge clk);
+    if (bvr_gate_hs_o != 6'd0) tb_fail("high side on in the OV crowbar");
+  end
+  u_err_adc.force_code(0, 0, 0);
+  set_force_n(0, 0, 1'b0);
+  prot_restart(0, BVR_FLT_OV, "OV with shed phases");
+endtask
+
+// -----------------------------------------------------------------------------
+// Reset in soft start, in fault and during an estimator group
+// -----------------------------------------------------------------------------
+task automatic test_cover_resets();
+  longint limit;
+
+  reset_dut(8);
+  wait_cycles(8);
+  prot_enable_rail(0, PROT_MV);
+  prot_wait_state(0, BVR_RAIL_SOFT_START, 40, "start before the reset");
+  wait_periods(100);
+  tb_check(rail_state(0) == BVR_RAIL_SOFT_START, "rail left soft start within 100 periods");
+  cover_reset_now("reset in soft start");
+
+  prot_start(0);
+  u_err_adc.force_code(0, PROT_OV_CODE, 1000);
+  prot_wait_state(0, BVR_RAIL_FAULT, 4, "OV before the reset");
+  u_err_adc.force_code(0, 0, 0);
+  wait_periods(4);
+  cover_reset_now("reset in fault");
+
+  prot_start(0);
+  set_load(0, 20.0);
+  apb_write(BVR_REG_OPT_SETTLE, 32'd8);
+  apb_write(BVR_REG_OPT_CTRL, 32'h4010_0401);
+  limit = cycle_count + 4000 * PROT_PERIOD;
+  while (u_dut.bvr_pe_busy !== 1'b1) begin
+    if (cycle_count > limit) tb_fail("no estimator group started");
+    @(posedge clk);
+  end
+  wait_periods(40);
+  cover_reset_now("reset during a group");
+  tb_check(u_dut.bvr_pe_busy === 1'b0, "estimator busy after reset");
+  set_load(0, 0.0);
+endtask
+
+// -----------------------------------------------------------------------------
+// Each window-flag source alone
+// -----------------------------------------------------------------------------
+// Windows are cut to 32 periods. The rail starts with no load, so the steady
+// charge current of soft start keeps the load test quiet, and every event is
+// preceded by two clean windows.
+task automatic test_cover_flag_sources();
+  logic [31:0] data;
+
+  reset_dut(8);
+  wait_cycles(8);
+  apb_write(BVR_REG_PE_CFG, 32'h3004_0800);
+  start_rail(0, 800);
+  wait_periods(64);
+  set_load(0, 20.0);
+  cover_wait_clean(40, "after the load is applied");
+
+  // Load step within one band and the error band
+  set_load(0, 25.0);
+  cover_expect_flag(3, "load step 20 to 25 A");
+  cover_wait_clean(20, "after the load step");
+
+  // Band threshold moved over the load
+  apb_read(rail_reg(0, BVR_RREG_BAND_THR01), data);
+  apb_write(rail_reg(0, BVR_RREG_BAND_THR01), {data[31:13], 13'd300});
+  cover_expect_flag(3, "band change at a steady load");
+  cover_wait_clean(20, "after the band change");
+
+  // Phase count
+  set_force_n(0, 5, 1'b0);
+  cover_expect_flag(3, "FORCE_N = 5");
+  cover_wait_clean(20, "after FORCE_N = 5");
+
+  // Dead-time command and floor
+  apb_read(BVR_REG_DT_LIVE + 12'd8, data);
+  apb_write(BVR_REG_DT_CMD + 12'd8, {16'd0, data[15:0]});
+  cover_expect_flag(3, "DT_CMD write");
+  cover_wait_clean(20, "after the DT_CMD write");
+  apb_write(BVR_REG_FLOOR + 12'd8, 32'd0);
+  cover_expect_flag(3, "FLOOR write");
+  cover_wait_clean(20, "after the FLOOR write");
+
+  // Shoot-through flag on phase 2
+  @(negedge clk);
+  inj_shoot[2] = 1'b1;
+  wait_cycles(3);
+  @(negedge clk);
+  inj_shoot[2] = 1'b0;
+  cover_expect_flag(3, "shoot-through flag");
+  cover_wait_clean(20, "after the shoot-through flag");
+
+  // Error beyond the band on two samples
+  u_err_adc.force_code(0, 20, 2);
+  cover_expect_flag(3, "error beyond the band");
+  cover_wait_clean(20, "after the error");
+
+  // Input-current rejects over REJ_LIMIT: the range is raised above every
+  // code for 10 periods
+  apb_read(BVR_REG_FE_RANGE + 12'd36, data);
+  apb_write(BVR_REG_FE_RANGE + 12'd36, {data[31:16], 16'h0FFF});
+  wait_periods(10);
+  apb_write(BVR_REG_FE_RANGE + 12'd36, data);
+  cover_expect_flag(3, "input-current rejects");
+  cover_wait_clean(20, "after the rejects");
+  check_no_fault(0, "flag sources");
+  set_load(0, 0.0);
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatcher
+// -----------------------------------------------------------------------------
+`define BVR_COVER_TESTS \
+  `BVR_TEST(cover_faults_b) \
+  `BVR_TEST(cover_ov_off) \
+  `BVR_TEST(cover_resets) \
+  `BVR_TEST(cover_flag_sources)
