@@ -76,15 +76,33 @@ endtask
 // -----------------------------------------------------------------------------
 // Every fault cause on rail B, and its phase count shed and added
 // -----------------------------------------------------------------------------
+// Rail A regulates throughout. Rail B restarts into its output as the fault
+// left it, as fault_restart does.
+task automatic cover_restart_b(int cause, string what);
+  logic [31:0] data;
+  wait_periods(2);
+  tb_check(rail_state(1) == BVR_RAIL_FAULT, $sformatf("%s: rail B left FAULT before the clear", what));
+  apb_write(BVR_REG_FAULT1, 32'd1 << cause);
+  apb_write(BVR_REG_IRQ_STATUS, 32'd2);
+  apb_read(BVR_REG_FAULT1, data);
+  tb_check(data == 32'd0, $sformatf("%s: FAULT1 reads 0x%02h after the clear", what, data));
+  wait_periods(2);
+  two_wait_regulate(2'b10, 1000);
+  check_no_fault(0, what);
+endtask
+
 task automatic test_cover_faults_b();
   logic [31:0] data;
   longint      start;
   int          rail;
 
-  rail = 1;
-
   if (RAILS != 2) tb_fail("cover_faults_b needs the 4+2 build");
-  prot_start(1);
+  rail = 1;
+  set_load(0, 15.0);
+  set_load(1, 8.0);
+  two_start(800, 1000);
+  apb_write(BVR_REG_IRQ_ENABLE, 32'h1F);
+  wait_periods(20);
 
   // Shed to one phase and add the second back
   set_force_n(1, 1, 1'b0);
@@ -100,32 +118,32 @@ task automatic test_cover_faults_b();
   u_iph_adc.force_code(4, PROT_OC_LIMIT_DA + 60, 1000);
   prot_expect_fault(1, BVR_FLT_OC, 1'b0, 4 * int'(BVR_RST_OC_PERSIST), "rail B persistent OC");
   u_iph_adc.force_code(4, 0, 0);
-  prot_restart(1, BVR_FLT_OC, "rail B persistent OC");
+  cover_restart_b(BVR_FLT_OC, "rail B persistent OC");
 
   // Overvoltage, crowbar
   u_err_adc.force_code(rail, PROT_OV_CODE, 1000);
   prot_expect_fault(1, BVR_FLT_OV, 1'b1, 4, "rail B OV");
   u_err_adc.force_code(rail, 0, 0);
-  prot_restart(1, BVR_FLT_OV, "rail B OV");
+  cover_restart_b(BVR_FLT_OV, "rail B OV");
 
   // Undervoltage
   u_err_adc.force_code(rail, PROT_UV_CODE, 1000);
   prot_expect_fault(1, BVR_FLT_UV, 1'b0, 8, "rail B UV");
   u_err_adc.force_code(rail, 0, 0);
-  prot_restart(1, BVR_FLT_UV, "rail B UV");
+  cover_restart_b(BVR_FLT_UV, "rail B UV");
 
   // Stage fault on phase 5
   inj_stage_fault[5] = 1'b1;
   wait_cycles(6);
   inj_stage_fault[5] = 1'b0;
   prot_expect_fault(1, BVR_FLT_STAGE, 1'b0, 1, "rail B stage fault");
-  prot_restart(1, BVR_FLT_STAGE, "rail B stage fault");
+  cover_restart_b(BVR_FLT_STAGE, "rail B stage fault");
 
   // Error converter stops answering
   u_err_adc.no_answer[rail] = 1'b1;
   prot_expect_fault(1, BVR_FLT_ERR_STALE, 1'b0, 2, "rail B error ADC stale");
   u_err_adc.no_answer[rail] = 1'b0;
-  prot_restart(1, BVR_FLT_ERR_STALE, "rail B error ADC stale");
+  cover_restart_b(BVR_FLT_ERR_STALE, "rail B error ADC stale");
 
   // Error converter frozen on one nonzero code
   u_err_adc.stuck_code[rail] = PROT_FROZEN_CODE;
@@ -138,7 +156,7 @@ task automatic test_cover_faults_b();
   prot_check_fault_gates(1, 1'b0, "rail B error ADC frozen");
   prot_expect_reg(BVR_REG_FAULT1, 32'd1 << BVR_FLT_ERR_FROZEN, "FAULT1 after frozen code");
   u_err_adc.stuck_en[rail] = 1'b0;
-  prot_restart(1, BVR_FLT_ERR_FROZEN, "rail B error ADC frozen");
+  cover_restart_b(BVR_FLT_ERR_FROZEN, "rail B error ADC frozen");
 
   // Shoot-through with both floors of phase 4 at 205
   apb_write(BVR_REG_FLOOR + 12'd16, 32'h0000_CDCD);
@@ -151,7 +169,7 @@ task automatic test_cover_faults_b();
   inj_shoot[4] = 1'b0;
   prot_expect_fault(1, BVR_FLT_SHOOT, 1'b0, 2, "rail B shoot-through at 205");
   apb_write(BVR_REG_FLOOR + 12'd16, 32'h0000_0000);
-  prot_restart(1, BVR_FLT_SHOOT, "rail B shoot-through at 205");
+  cover_restart_b(BVR_FLT_SHOOT, "rail B shoot-through at 205");
   apb_read(BVR_REG_FAULT0, data);
   tb_check(data == 32'd0, $sformatf("FAULT0 reads 0x%02h after rail B faults", data));
 endtask
