@@ -286,10 +286,16 @@ task automatic test_cover_flag_sources();
   cover_expect_flag(3, "shoot-through flag");
   cover_wait_clean(20, "after the shoot-through flag");
 
-  // Error beyond the band on two samples
-  u_err_adc.force_code(0, 20, 2);
+  // Error just beyond the band on one sample. The load test is opened wide
+  // meanwhile, because the loop's answer moves the phase currents for a few
+  // periods.
+  apb_read(BVR_REG_PE_LIMITS, data);
+  apb_write(BVR_REG_PE_LIMITS, {6'd0, 10'h3FF, data[15:0]});
+  u_err_adc.force_code(0, 12, 1);
   cover_expect_flag(3, "error beyond the band");
   cover_wait_clean(20, "after the error");
+  apb_write(BVR_REG_PE_LIMITS, data);
+  cover_wait_clean(20, "after the load delta is restored");
 
   // Input-current rejects over REJ_LIMIT: the range is raised above every
   // code for 10 periods
