@@ -25,6 +25,8 @@ module bvr_cover_chk #(
     input logic [  RAILS-1:0] bvr_seq_crowbar,
     input logic [RAILS*8-1:0] bvr_seq_fault,
     input logic               bvr_pe_busy,
+    input logic               bvr_opt_group_start,
+    input logic               bvr_opt_group_first,
     input logic [        5:0] bvr_prot_shoot,
     input logic [        5:0] bvr_prot_oc_cut,
     input logic               bvr_fe_rej_evt,
@@ -188,6 +190,7 @@ module bvr_cover_chk #(
     if (addr >= BVR_REG_PWM_CFG && addr <= BVR_REG_DT_CFG) return 1'b1;
     if (addr == BVR_REG_FE_ERR_CFG || addr == BVR_REG_FE_ERR_FROZEN) return 1'b1;
     if (addr >= BVR_REG_OPT_CTRL && addr <= BVR_REG_PE_LIMITS) return 1'b1;
+    if (addr == BVR_REG_OPT_POOL || addr == BVR_REG_PE_CONTRAST) return 1'b1;
     if (addr >= BVR_REG_RAIL_BASE && addr < BVR_REG_RAIL_BASE + 12'(RAILS) * BVR_REG_RAIL_STRIDE)
       return offset <= 12'h00C || offset == 12'h020 || offset == 12'h024;
     if (addr >= BVR_REG_FE_RANGE && addr < BVR_REG_FE_CHAN + 12'h028) return 1'b1;
@@ -222,6 +225,17 @@ module bvr_cover_chk #(
   cnt_clear_meets_count:  cover property (@(posedge clk)
       rst_n && bvr_regs_cnt_clr && (|bvr_prot_shoot || |bvr_prot_oc_cut || bvr_fe_rej_evt));
 
+  // PE_SUM read with the cycle after a decision's first start as setup cycle
+  logic first_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_start_q <= 1'b0;
+    else first_start_q <= bvr_opt_group_start && bvr_opt_group_first && !bvr_pe_busy;
+  end
+
+  pe_sum_read_at_first_start: cover property (@(posedge clk)
+      rst_n && first_start_q && bvr_psel_i && !bvr_penable_i && bvr_paddr_i == BVR_REG_PE_SUM);
+
   // Dead-time command written while the rail switches, away from the boundary
   dt_write_mid_period: cover property (@(posedge clk)
       dt_cmd_write && bvr_dpwm_cnt > 9'd5 && bvr_dpwm_cnt < 9'd314 &&
@@ -243,6 +257,7 @@ module bvr_cover_pe_chk #(
     input logic [             1:0] seq_d,
     input logic [             1:0] seq_q,
     input logic [             1:0] win_q,
+    input logic                    order_q,
     input logic                    busy_q,
     input logic                    hist_vld_q,
     input logic                    rej_over,
@@ -265,7 +280,14 @@ module bvr_cover_pe_chk #(
     input logic [     RAILS*8-1:0] bvr_regs_err_band_i,
     input logic                    bvr_regs_pe_var_load_i,
     input logic                    bvr_pe_verdict_vld_o,
-    input logic                    bvr_pe_group_flag_o
+    input logic                    bvr_pe_group_flag_o,
+    input logic                    last_close,
+    input logic                    loadc_vld,
+    input logic                    loadc_flag,
+    input logic                    group_flag_q,
+    input logic                    reg_lost_q,
+    input logic                    abort,
+    input logic [            15:0] bvr_regs_pe_contrast_i
 );
 
   `include "bvr_defs.vh"
@@ -273,10 +295,8 @@ module bvr_cover_pe_chk #(
   localparam [1:0] SEQ_IDLE   = 2'd0;
   localparam [1:0] SEQ_SETTLE = 2'd2;
   localparam [1:0] SEQ_ACC    = 2'd3;
-  localparam [1:0] WIN_A1     = 2'd0;
-  localparam [1:0] WIN_B1     = 2'd1;
-  localparam [1:0] WIN_B2     = 2'd2;
-  localparam [1:0] WIN_A2     = 2'd3;
+  localparam [1:0] WIN_1      = 2'd0;
+  localparam [1:0] WIN_4      = 2'd3;
 
   // Source bits, in the order of the window-flag table
   localparam int SRC_ERR   = 0;
@@ -400,12 +420,15 @@ module bvr_cover_pe_chk #(
     return 1'b0;
   endfunction
 
+  logic b_window;
+  assign b_window = order_q ? (win_q == WIN_1 || win_q == WIN_4) : (win_q != WIN_1 && win_q != WIN_4);
+
   shed_in_b_window: cover property (@(posedge clk)
-      rst_n && busy_q && (seq_q == SEQ_SETTLE || seq_q == SEQ_ACC) &&
-      (win_q == WIN_B1 || win_q == WIN_B2) && shed_now());
+      rst_n && busy_q && (seq_q == SEQ_SETTLE || seq_q == SEQ_ACC) && b_window && shed_now());
 
   // ---------------------------------------------------------------------------
-  // Rail-0 load rising or falling through all four windows of a clean group
+  // Rail-0 load rising or falling through the four windows of a clean A-B-B-A
+  // group
   // ---------------------------------------------------------------------------
   logic signed [LOAD_W-1:0] load_w_q[4];
   logic                     ramp_q;
@@ -420,7 +443,7 @@ module bvr_cover_pe_chk #(
     end else begin
       if (close && seq_q == SEQ_ACC) begin
         load_w_q[win_q] <= load_now;
-        if (win_q == WIN_A2)
+        if (win_q == WIN_4 && !order_q)
           ramp_q <= (load_w_q[0] < load_w_q[1] && load_w_q[1] < load_w_q[2] &&
                      load_w_q[2] < load_now) ||
                     (load_w_q[0] > load_w_q[1] && load_w_q[1] > load_w_q[2] &&
@@ -434,102 +457,155 @@ module bvr_cover_pe_chk #(
       rst_n && bvr_pe_verdict_vld_o && !bvr_pe_group_flag_o && ramp_q);
 
   // ---------------------------------------------------------------------------
-  // Variance reload going live at the boundary that ends A2
+  // Group-wide sources alone, once the load contrast is known
   // ---------------------------------------------------------------------------
-  logic a2_close_q;
+  group_flag_load_contrast:   cover property (@(posedge clk)
+      rst_n && busy_q && loadc_vld && loadc_flag && !group_flag_q && !reg_lost_q);
+  group_flag_regulation_lost: cover property (@(posedge clk)
+      rst_n && busy_q && loadc_vld && reg_lost_q && !group_flag_q && !loadc_flag);
+
+  // ---------------------------------------------------------------------------
+  // Variance reload going live at the boundary that ends the last window
+  // ---------------------------------------------------------------------------
+  logic last_close_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) a2_close_q <= 1'b0;
-    else a2_close_q <= close && seq_q == SEQ_ACC && win_q == WIN_A2 && busy_q;
+    if (!rst_n) last_close_q <= 1'b0;
+    else last_close_q <= last_close && busy_q;
   end
 
-  var_init_at_group_end: cover property (@(posedge clk) a2_close_q && bvr_regs_pe_var_load_i);
+  var_init_at_group_end: cover property (@(posedge clk) last_close_q && bvr_regs_pe_var_load_i);
+
+  // OPT_EN cleared at the boundary that ends the last window, and a load
+  // contrast limit going live inside a group
+  logic [ 2:0] last_close_hist_q;
+  logic [15:0] contrast_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_close_hist_q <= '0;
+      contrast_q        <= '0;
+    end else begin
+      last_close_hist_q <= {last_close_hist_q[1:0], last_close && busy_q};
+      contrast_q        <= bvr_regs_pe_contrast_i;
+    end
+  end
+
+  abort_at_group_end:      cover property (@(posedge clk) rst_n && abort && |last_close_hist_q);
+  contrast_live_in_group:  cover property (@(posedge clk)
+      rst_n && busy_q && bvr_regs_pe_contrast_i != contrast_q);
 
 endmodule
 
 // =============================================================================
-// Optimizer: verdicts, step rules, skips, convergence and aborts
+// Optimizer: pooled verdicts, step rules, skips, convergence and drops
 // =============================================================================
 module bvr_cover_opt_chk #(
     parameter int RAILS = 1
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               period_i,
-    input logic               enable_i,
-    input logic [        5:0] shoot_i,
+    input logic                clk,
+    input logic                rst_n,
+    input logic                period_i,
+    input logic                enable_i,
+    input logic [         5:0] shoot_i,
     input logic [  RAILS-1:0] band_load_i,
     input logic [  RAILS-1:0] regulate,
-    input logic [        2:0] state_q,
-    input logic               rail_q,
-    input logic [        1:0] verdict_q,
-    input logic               group_flag_q,
-    input logic               moved_cur_q,
-    input logic               early_cur_q,
-    input logic [        7:0] step_cur_q,
-    input logic [        7:0] step_limit,
-    input logic [       11:0] moving,
-    input logic               decided,
-    input logic               new_conv,
+    input logic [        11:0] sw_edges,
+    input logic [        11:0] member_q,
+    input logic [         2:0] state_q,
+    input logic                open_q,
+    input logic                rail_q,
+    input logic [         1:0] verdict_q,
+    input logic [         3:0] pairs_q,
+    input logic [         3:0] pair_limit,
+    input logic                pe_result_i,
+    input logic                pe_group_flag_i,
+    input logic                moved_cur_q,
+    input logic                early_cur_q,
+    input logic [         7:0] step_cur_q,
+    input logic [         7:0] step_limit,
+    input logic                skip,
+    input logic                held_q,
+    input logic                decided,
+    input logic                new_conv,
     input logic [  RAILS-1:0] common_q,
     input logic [2*RAILS+11:0] conv_q,
-    input logic [        3:0] slot_q
+    input logic [         3:0] slot_q
 );
 
-  localparam [2:0] ST_CHECK  = 3'd3;
   localparam [2:0] ST_RUN    = 3'd4;
-  localparam [2:0] ST_DECIDE = 3'd5;
+  localparam [2:0] ST_WAIT   = 3'd7;
   localparam [1:0] VERDICT_B = 2'd1;
   localparam [1:0] VERDICT_A = 2'd2;
 
   logic b_better;
   logic a_better;
   logic inconclusive;
-  logic running;
+  logic first_pair;
+  logic last_pair;
+  logic in_decision;
   logic rail_regulating;
   logic rail_band;
+  logic rail_shoot;
+  logic rail_write;
 
-  assign b_better        = decided && verdict_q == VERDICT_B;
-  assign a_better        = decided && verdict_q == VERDICT_A;
-  assign inconclusive    = decided && verdict_q != VERDICT_B && verdict_q != VERDICT_A;
-  assign running         = rst_n && state_q == ST_RUN && period_i;
+  assign b_better        = rst_n && decided && verdict_q == VERDICT_B;
+  assign a_better        = rst_n && decided && verdict_q == VERDICT_A;
+  assign inconclusive    = rst_n && decided && verdict_q != VERDICT_B && verdict_q != VERDICT_A;
+  assign first_pair      = pairs_q == 4'd1 && pair_limit > 4'd1;
+  assign last_pair       = pairs_q == pair_limit;
+  assign in_decision     = rst_n && open_q && (state_q == ST_RUN || state_q == ST_WAIT);
   assign rail_regulating = regulate[RAILS > 1 ? rail_q : 1'b0];
   assign rail_band       = band_load_i[RAILS > 1 ? rail_q : 1'b0];
+  assign rail_shoot      = |shoot_i;
+  assign rail_write      = |(sw_edges & member_q);
 
-  // Verdicts
-  verdict_b_better:     cover property (@(posedge clk) rst_n && b_better);
-  verdict_a_better:     cover property (@(posedge clk) rst_n && a_better);
-  verdict_inconclusive: cover property (@(posedge clk) rst_n && inconclusive);
-  verdict_flagged:      cover property (@(posedge clk) rst_n && state_q == ST_DECIDE && group_flag_q);
+  // Verdicts of pooled decisions
+  b_better_first_pair:   cover property (@(posedge clk) b_better && first_pair);
+  b_better_last_pair:    cover property (@(posedge clk) b_better && last_pair);
+  a_better_first_pair:   cover property (@(posedge clk) a_better && first_pair);
+  a_better_last_pair:    cover property (@(posedge clk) a_better && last_pair);
+  decision_inconclusive: cover property (@(posedge clk) inconclusive && last_pair);
+  group_flagged_retried: cover property (@(posedge clk)
+      rst_n && state_q == ST_RUN && pe_result_i && pe_group_flag_i);
 
   // Step and setting
-  accept_same_direction: cover property (@(posedge clk) rst_n && b_better && moved_cur_q);
-  accept_first:          cover property (@(posedge clk) rst_n && b_better && !moved_cur_q);
+  accept_same_direction: cover property (@(posedge clk) b_better && moved_cur_q);
+  accept_first:          cover property (@(posedge clk) b_better && !moved_cur_q);
   accept_at_max_step:    cover property (@(posedge clk)
-      rst_n && b_better && moved_cur_q && step_cur_q >= step_limit);
-  reverse_a_better:      cover property (@(posedge clk) rst_n && a_better);
-  reverse_at_one_tick:   cover property (@(posedge clk) rst_n && a_better && step_cur_q == 8'd1);
+      b_better && moved_cur_q && step_cur_q >= step_limit);
+  reverse_a_better:      cover property (@(posedge clk) a_better && step_cur_q > 8'd1);
+  reverse_at_one_tick:   cover property (@(posedge clk) a_better && step_cur_q == 8'd1);
   inconclusive_double:   cover property (@(posedge clk)
-      rst_n && inconclusive && early_cur_q && step_cur_q < step_limit);
-  inconclusive_reverse:  cover property (@(posedge clk) rst_n && inconclusive && !early_cur_q);
+      inconclusive && early_cur_q && step_cur_q < step_limit);
+  inconclusive_reverse:  cover property (@(posedge clk) inconclusive && !early_cur_q);
   inconclusive_at_max:   cover property (@(posedge clk)
-      rst_n && inconclusive && early_cur_q && step_cur_q >= step_limit);
-  clamp_skip:            cover property (@(posedge clk) rst_n && state_q == ST_CHECK && !(|moving));
+      inconclusive && early_cur_q && step_cur_q >= step_limit);
+  clamp_skip:            cover property (@(posedge clk) rst_n && skip && !held_q);
+  clamp_both_ways:       cover property (@(posedge clk) rst_n && skip && held_q);
 
   // Convergence
-  group_converged: cover property (@(posedge clk) rst_n && decided && new_conv && !conv_q[slot_q]);
+  group_converged: cover property (@(posedge clk)
+      rst_n && decided && new_conv && !conv_q[slot_q]);
   rail_to_trim:    cover property (@(posedge clk)
       rst_n && decided && new_conv && conv_q[slot_q^4'd1] && common_q[RAILS > 1 ? rail_q : 1'b0]);
 
-  // Aborts, each cause alone
-  abort_opt_en:   cover property (@(posedge clk)
-      running && !enable_i && !(|shoot_i) && !rail_band && rail_regulating);
-  abort_shoot:    cover property (@(posedge clk)
-      running && enable_i && (|shoot_i) && !rail_band && rail_regulating);
-  abort_band:     cover property (@(posedge clk)
-      running && enable_i && !(|shoot_i) && rail_band && rail_regulating);
-  abort_regulate: cover property (@(posedge clk)
-      running && enable_i && !(|shoot_i) && !rail_band && !rail_regulating);
+  // Decisions dropped, each cause alone, during a group or between two
+  drop_opt_en:    cover property (@(posedge clk) in_decision && !enable_i);
+  drop_shoot:     cover property (@(posedge clk)
+      in_decision && enable_i && period_i && rail_shoot && !rail_write && !rail_band && rail_regulating);
+  drop_sw_write:  cover property (@(posedge clk)
+      in_decision && enable_i && period_i && !rail_shoot && rail_write && !rail_band && rail_regulating);
+  drop_band:      cover property (@(posedge clk)
+      in_decision && enable_i && period_i && !rail_shoot && !rail_write && rail_band && rail_regulating);
+  drop_regulate:  cover property (@(posedge clk)
+      in_decision && enable_i && period_i && !rail_shoot && !rail_write && !rail_band && !rail_regulating);
+  sw_write_flags_group: cover property (@(posedge clk)
+      in_decision && state_q == ST_RUN && period_i && (|sw_edges) && !rail_write);
+  pairs_lowered:        cover property (@(posedge clk) rst_n && decided && pairs_q > pair_limit);
+  drop_between_groups: cover property (@(posedge clk)
+      rst_n && open_q && state_q == ST_WAIT && (!enable_i || (period_i &&
+      (rail_shoot || rail_write || rail_band || !rail_regulating))));
 
 endmodule
 
