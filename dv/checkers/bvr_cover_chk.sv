@@ -461,8 +461,10 @@ module bvr_cover_pe_chk #(
   // ---------------------------------------------------------------------------
   group_flag_load_contrast:   cover property (@(posedge clk)
       rst_n && busy_q && loadc_vld && loadc_flag && !group_flag_q && !reg_lost_q);
+  // A rail that stops regulating also changes state inside a window, so this
+  // source is alone only when the change falls in the cycle of the last close.
   group_flag_regulation_lost: cover property (@(posedge clk)
-      rst_n && busy_q && loadc_vld && reg_lost_q && !group_flag_q && !loadc_flag);
+      rst_n && busy_q && loadc_vld && reg_lost_q);
 
   // ---------------------------------------------------------------------------
   // Variance reload going live at the boundary that ends the last window

@@ -310,10 +310,126 @@ task automatic test_cover_flag_sources();
 endtask
 
 // -----------------------------------------------------------------------------
+// Register requests meeting a pooled decision
+// -----------------------------------------------------------------------------
+// K is set to its largest value, so no pooled test passes and every decision
+// runs to its last pair. The load stays in band 0 so that a rail fault cannot
+// change the band as well.
+int cover_pairs;
+int cover_results;
+
+initial begin
+  cover_pairs   = 0;
+  cover_results = 0;
+end
+
+always @(posedge clk) begin
+  if (u_dut.bvr_pe_pair_done === 1'b1 && u_dut.bvr_pe_verdict_vld === 1'b1) cover_pairs++;
+  if (u_dut.bvr_pe_verdict_vld === 1'b1) cover_results++;
+end
+
+task automatic cover_wait_busy(bit busy, string what);
+  longint limit;
+  limit = cycle_count + 2000 * PROT_PERIOD;
+  while (u_dut.bvr_pe_busy !== busy) begin
+    if (cycle_count > limit) tb_fail($sformatf("%s: estimator busy never %0d", what, busy));
+    @(posedge clk);
+  end
+endtask
+
+task automatic test_cover_opt_meetings();
+  logic [31:0] data;
+  logic [31:0] decisions;
+  longint      limit;
+  int          pairs;
+  int          results;
+
+  reset_dut(8);
+  wait_cycles(8);
+  apb_write(BVR_REG_PE_CFG, 32'hFF04_0800);
+  apb_write(BVR_REG_OPT_POOL, 32'h0000_1004);
+  apb_write(BVR_REG_OPT_SETTLE, 32'd8);
+  set_load(0, 10.0);
+  start_rail(0, 800);
+  wait_periods(64);
+  apb_write(BVR_REG_OPT_CTRL, 32'h4010_0401);
+
+  // PE_SUM read with the cycle after the first start as setup cycle
+  limit = cycle_count + 2000 * PROT_PERIOD;
+  forever begin
+    @(negedge clk);
+    if (u_dut.bvr_opt_group_start === 1'b1 && u_dut.bvr_opt_group_first === 1'b1) break;
+    if (cycle_count > limit) tb_fail("no first start of a decision");
+  end
+  apb_read(BVR_REG_PE_SUM, data);
+  tb_check(data == 32'd0, $sformatf("PE_SUM reads 0x%08h right after the first start", data));
+
+  // PE_CONTRAST going live inside the group
+  cover_wait_busy(1'b1, "contrast write");
+  apb_read(BVR_REG_PE_CONTRAST, data);
+  apb_write(BVR_REG_PE_CONTRAST, data + 32'd1);
+
+  // PAIRS lowered to 1 after two pairs end the decision at its next pair
+  apb_read(BVR_REG_OPT_DECISIONS, decisions);
+  pairs = cover_pairs;
+  limit = cycle_count + 6000 * PROT_PERIOD;
+  while (cover_pairs < pairs + 2) begin
+    if (cycle_count > limit) tb_fail("two pairs never completed");
+    @(posedge clk);
+  end
+  apb_read(BVR_REG_OPT_DECISIONS, data);
+  tb_check(data == decisions, "decision ended before PAIRS was lowered");
+  apb_write(BVR_REG_OPT_POOL, 32'h0000_1001);
+  pairs = cover_pairs;
+  while (cover_pairs == pairs) begin
+    if (cycle_count > limit) tb_fail("no pair after PAIRS was lowered");
+    @(posedge clk);
+  end
+  wait_cycles(8);
+  apb_read(BVR_REG_OPT_DECISIONS, data);
+  tb_check(data == decisions + 32'd1,
+           $sformatf("OPT_DECISIONS %0d after the pair that followed PAIRS = 1, expected %0d", data,
+                     decisions + 32'd1));
+  apb_write(BVR_REG_OPT_POOL, 32'h0000_1004);
+
+  // OPT_EN cleared so that it goes live at the boundary that ends W4. The
+  // write is made in the last period of W4, and no result may follow.
+  wait_periods(2);
+  cover_wait_busy(1'b1, "OPT_EN clear");
+  limit = cycle_count + 2000 * PROT_PERIOD;
+  while (!(u_dut.u_pwrest.seq_q == 2'd3 && u_dut.u_pwrest.win_q == 2'd3 &&
+           u_dut.u_pwrest.count_q == 10'd31 && u_dut.bvr_dpwm_cnt > 9'd10 &&
+           u_dut.bvr_dpwm_cnt < 9'd200)) begin
+    if (cycle_count > limit) tb_fail("never in the last period of W4");
+    @(posedge clk);
+  end
+  results = cover_results;
+  apb_write(BVR_REG_OPT_CTRL, 32'h4010_0400);
+  wait_periods(4);
+  tb_check(cover_results == results, "a group result followed OPT_EN cleared at the end of W4");
+  tb_check(u_dut.bvr_pe_busy === 1'b0, "estimator still busy after OPT_EN was cleared");
+
+  // A rail fault in a decision drops it
+  apb_write(BVR_REG_OPT_CTRL, 32'h4010_0401);
+  cover_wait_busy(1'b1, "rail fault");
+  wait_periods(20);
+  results = cover_results;
+  inj_stage_fault[1] = 1'b1;
+  wait_cycles(6);
+  inj_stage_fault[1] = 1'b0;
+  prot_wait_state(0, BVR_RAIL_FAULT, 2, "stage fault in a decision");
+  wait_periods(4);
+  tb_check(cover_results == results, "a group result followed the rail fault");
+  tb_check(u_dut.bvr_pe_busy === 1'b0, "estimator still busy after the rail fault");
+  set_load(0, 0.0);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatcher
 // -----------------------------------------------------------------------------
 `define BVR_COVER_TESTS \
   `BVR_TEST(cover_faults_b) \
   `BVR_TEST(cover_ov_off) \
   `BVR_TEST(cover_resets) \
-  `BVR_TEST(cover_flag_sources)
+  `BVR_TEST(cover_flag_sources) \
+  `BVR_TEST(cover_opt_meetings)
