@@ -76,18 +76,23 @@ endtask
 // -----------------------------------------------------------------------------
 // Every fault cause on rail B, and its phase count shed and added
 // -----------------------------------------------------------------------------
-// Rail A regulates throughout. Rail B restarts into its output as the fault
-// left it, as fault_restart does.
+// Rail A regulates throughout. Rail B's output is discharged before each
+// restart, as in the six-phase fault tests, because restarts into a charged
+// output have tests of their own.
 task automatic cover_restart_b(int cause, string what);
   logic [31:0] data;
+  $display("[%0d] %s: rail B in FAULT, restarting", cycle_count, what);
   wait_periods(2);
   tb_check(rail_state(1) == BVR_RAIL_FAULT, $sformatf("%s: rail B left FAULT before the clear", what));
+  discharge_output(1);
   apb_write(BVR_REG_FAULT1, 32'd1 << cause);
   apb_write(BVR_REG_IRQ_STATUS, 32'd2);
   apb_read(BVR_REG_FAULT1, data);
   tb_check(data == 32'd0, $sformatf("%s: FAULT1 reads 0x%02h after the clear", what, data));
   wait_periods(2);
   two_wait_regulate(2'b10, 1000);
+  set_load(1, 8.0);
+  wait_periods(20);
   check_no_fault(0, what);
 endtask
 
@@ -98,6 +103,7 @@ task automatic test_cover_faults_b();
 
   if (RAILS != 2) tb_fail("cover_faults_b needs the 4+2 build");
   rail = 1;
+  u_load.collapse_v[rail] = 0.3;
   set_load(0, 15.0);
   set_load(1, 8.0);
   two_start(800, 1000);
