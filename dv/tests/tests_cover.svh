@@ -292,16 +292,16 @@ task automatic test_cover_flag_sources();
   cover_expect_flag(3, "shoot-through flag");
   cover_wait_clean(20, "after the shoot-through flag");
 
-  // Error just beyond the band on one sample. The load test is opened wide
-  // meanwhile, because the loop's answer moves the phase currents for a few
-  // periods.
-  apb_read(BVR_REG_PE_LIMITS, data);
-  apb_write(BVR_REG_PE_LIMITS, {6'd0, 10'h3FF, data[15:0]});
-  u_err_adc.force_code(0, 12, 1);
-  cover_expect_flag(3, "error beyond the band");
+  // Error beyond a band narrowed to zero, on one sample of two codes. A
+  // larger forced error makes the loop move the phase currents far enough to
+  // trip the load test or a band as well.
+  apb_read(rail_reg(0, BVR_RREG_ERR_BAND), data);
+  apb_write(rail_reg(0, BVR_RREG_ERR_BAND), 32'd0);
+  wait_periods(2);
+  u_err_adc.force_code(0, 2, 1);
+  cover_expect_flag(2, "error beyond the band");
+  apb_write(rail_reg(0, BVR_RREG_ERR_BAND), data);
   cover_wait_clean(20, "after the error");
-  apb_write(BVR_REG_PE_LIMITS, data);
-  cover_wait_clean(20, "after the load delta is restored");
 
   // Input-current rejects over REJ_LIMIT: the range is raised above every
   // code for 10 periods
