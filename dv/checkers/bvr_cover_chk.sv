@@ -4,10 +4,12 @@
 
 `timescale 1ps / 1ps
 
-// Every point is a plain boolean over registered history, because Verilator
-// 5.052 mishandles $past and $rose in bound checkers. A point inside a
-// generate loop is merged over its iterations, so per-rail points are written
-// out one rail at a time. make coverage reports each label as hit or missed.
+// Every point is an immediate cover on the clock over registered history.
+// Concurrent cover properties made the top-level runs about 2.5 times slower
+// under Verilator 5.052, which also mishandles $past and $rose in bound
+// checkers. A point inside a generate loop is merged over its iterations, so
+// per-rail points are written out one rail at a time. make coverage reports
+// each label as hit or missed.
 
 // =============================================================================
 // Top level: gate states, faults, corner cases, phase counts, resets, registers
@@ -80,11 +82,13 @@ module bvr_cover_chk #(
     return 1'b0;
   endfunction
 
-  ov_at_off:     cover property (@(posedge clk) rst_n && crowbar_meets(BVR_PH_OFF));
-  ov_at_ls_on:   cover property (@(posedge clk) rst_n && crowbar_meets(BVR_PH_LS_ON));
-  ov_at_dead_lh: cover property (@(posedge clk) rst_n && crowbar_meets(BVR_PH_DEAD_LH));
-  ov_at_hs_on:   cover property (@(posedge clk) rst_n && crowbar_meets(BVR_PH_HS_ON));
-  ov_at_dead_hl: cover property (@(posedge clk) rst_n && crowbar_meets(BVR_PH_DEAD_HL));
+  always @(posedge clk) begin
+    ov_at_off : cover (rst_n && crowbar_meets(BVR_PH_OFF));
+    ov_at_ls_on : cover (rst_n && crowbar_meets(BVR_PH_LS_ON));
+    ov_at_dead_lh : cover (rst_n && crowbar_meets(BVR_PH_DEAD_LH));
+    ov_at_hs_on : cover (rst_n && crowbar_meets(BVR_PH_HS_ON));
+    ov_at_dead_hl : cover (rst_n && crowbar_meets(BVR_PH_DEAD_HL));
+  end
 
   // ---------------------------------------------------------------------------
   // Fault causes per rail
@@ -92,22 +96,26 @@ module bvr_cover_chk #(
   logic [RAILS*8-1:0] fault_rise;
   assign fault_rise = bvr_seq_fault & ~fault_q & {RAILS * 8{rst_n}};
 
-  fault_oc_rail0:         cover property (@(posedge clk) fault_rise[BVR_FLT_OC]);
-  fault_ov_rail0:         cover property (@(posedge clk) fault_rise[BVR_FLT_OV]);
-  fault_uv_rail0:         cover property (@(posedge clk) fault_rise[BVR_FLT_UV]);
-  fault_stage_rail0:      cover property (@(posedge clk) fault_rise[BVR_FLT_STAGE]);
-  fault_err_stale_rail0:  cover property (@(posedge clk) fault_rise[BVR_FLT_ERR_STALE]);
-  fault_err_frozen_rail0: cover property (@(posedge clk) fault_rise[BVR_FLT_ERR_FROZEN]);
-  fault_shoot_rail0:      cover property (@(posedge clk) fault_rise[BVR_FLT_SHOOT]);
+  always @(posedge clk) begin
+    fault_oc_rail0 : cover (fault_rise[BVR_FLT_OC]);
+    fault_ov_rail0 : cover (fault_rise[BVR_FLT_OV]);
+    fault_uv_rail0 : cover (fault_rise[BVR_FLT_UV]);
+    fault_stage_rail0 : cover (fault_rise[BVR_FLT_STAGE]);
+    fault_err_stale_rail0 : cover (fault_rise[BVR_FLT_ERR_STALE]);
+    fault_err_frozen_rail0 : cover (fault_rise[BVR_FLT_ERR_FROZEN]);
+    fault_shoot_rail0 : cover (fault_rise[BVR_FLT_SHOOT]);
+  end
 
   if (RAILS > 1) begin : g_rail1_faults
-    fault_oc_rail1:         cover property (@(posedge clk) fault_rise[8+BVR_FLT_OC]);
-    fault_ov_rail1:         cover property (@(posedge clk) fault_rise[8+BVR_FLT_OV]);
-    fault_uv_rail1:         cover property (@(posedge clk) fault_rise[8+BVR_FLT_UV]);
-    fault_stage_rail1:      cover property (@(posedge clk) fault_rise[8+BVR_FLT_STAGE]);
-    fault_err_stale_rail1:  cover property (@(posedge clk) fault_rise[8+BVR_FLT_ERR_STALE]);
-    fault_err_frozen_rail1: cover property (@(posedge clk) fault_rise[8+BVR_FLT_ERR_FROZEN]);
-    fault_shoot_rail1:      cover property (@(posedge clk) fault_rise[8+BVR_FLT_SHOOT]);
+    always @(posedge clk) begin
+      fault_oc_rail1 : cover (fault_rise[8+BVR_FLT_OC]);
+      fault_ov_rail1 : cover (fault_rise[8+BVR_FLT_OV]);
+      fault_uv_rail1 : cover (fault_rise[8+BVR_FLT_UV]);
+      fault_stage_rail1 : cover (fault_rise[8+BVR_FLT_STAGE]);
+      fault_err_stale_rail1 : cover (fault_rise[8+BVR_FLT_ERR_STALE]);
+      fault_err_frozen_rail1 : cover (fault_rise[8+BVR_FLT_ERR_FROZEN]);
+      fault_shoot_rail1 : cover (fault_rise[8+BVR_FLT_SHOOT]);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -117,28 +125,32 @@ module bvr_cover_chk #(
     logic [2:0] now_n;
     logic [2:0] was_n;
     bit         regulating;
-    now_n      = bvr_seq_nactive[3*rail+:3];
-    was_n      = nactive_q[3*rail+:3];
+    now_n = bvr_seq_nactive[3*rail+:3];
+    was_n = nactive_q[3*rail+:3];
     regulating = bvr_seq_state[2*rail+:2] == BVR_RAIL_REGULATE &&
                  state_q[2*rail+:2] == BVR_RAIL_REGULATE;
     if (!rst_n || !regulating || was_n != 3'(from)) return 1'b0;
     return shed ? (now_n < was_n) : (now_n > was_n);
   endfunction
 
-  shed_from_6_rail0: cover property (@(posedge clk) count_change(0, 6, 1'b1));
-  shed_from_5_rail0: cover property (@(posedge clk) count_change(0, 5, 1'b1));
-  shed_from_4_rail0: cover property (@(posedge clk) count_change(0, 4, 1'b1));
-  shed_from_3_rail0: cover property (@(posedge clk) count_change(0, 3, 1'b1));
-  shed_from_2_rail0: cover property (@(posedge clk) count_change(0, 2, 1'b1));
-  add_from_5_rail0:  cover property (@(posedge clk) count_change(0, 5, 1'b0));
-  add_from_4_rail0:  cover property (@(posedge clk) count_change(0, 4, 1'b0));
-  add_from_3_rail0:  cover property (@(posedge clk) count_change(0, 3, 1'b0));
-  add_from_2_rail0:  cover property (@(posedge clk) count_change(0, 2, 1'b0));
-  add_from_1_rail0:  cover property (@(posedge clk) count_change(0, 1, 1'b0));
+  always @(posedge clk) begin
+    shed_from_6_rail0 : cover (count_change(0, 6, 1'b1));
+    shed_from_5_rail0 : cover (count_change(0, 5, 1'b1));
+    shed_from_4_rail0 : cover (count_change(0, 4, 1'b1));
+    shed_from_3_rail0 : cover (count_change(0, 3, 1'b1));
+    shed_from_2_rail0 : cover (count_change(0, 2, 1'b1));
+    add_from_5_rail0 : cover (count_change(0, 5, 1'b0));
+    add_from_4_rail0 : cover (count_change(0, 4, 1'b0));
+    add_from_3_rail0 : cover (count_change(0, 3, 1'b0));
+    add_from_2_rail0 : cover (count_change(0, 2, 1'b0));
+    add_from_1_rail0 : cover (count_change(0, 1, 1'b0));
+  end
 
   if (RAILS > 1) begin : g_rail1_counts
-    shed_from_2_rail1: cover property (@(posedge clk) count_change(1, 2, 1'b1));
-    add_from_1_rail1:  cover property (@(posedge clk) count_change(1, 1, 1'b0));
+    always @(posedge clk) begin
+      shed_from_2_rail1 : cover (count_change(1, 2, 1'b1));
+      add_from_1_rail1 : cover (count_change(1, 1, 1'b0));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -152,11 +164,13 @@ module bvr_cover_chk #(
     return 1'b0;
   endfunction
 
-  reset_in_soft_start: cover property (@(posedge clk) reset_fall && any_rail_was(BVR_RAIL_SOFT_START));
-  reset_in_regulate:   cover property (@(posedge clk) reset_fall && any_rail_was(BVR_RAIL_REGULATE));
-  reset_in_fault:      cover property (@(posedge clk) reset_fall && any_rail_was(BVR_RAIL_FAULT));
-  reset_in_group:      cover property (@(posedge clk) reset_fall && busy_q);
-  reset_in_apb:        cover property (@(posedge clk) reset_fall && psel_q);
+  always @(posedge clk) begin
+    reset_in_soft_start : cover (reset_fall && any_rail_was(BVR_RAIL_SOFT_START));
+    reset_in_regulate : cover (reset_fall && any_rail_was(BVR_RAIL_REGULATE));
+    reset_in_fault : cover (reset_fall && any_rail_was(BVR_RAIL_FAULT));
+    reset_in_group : cover (reset_fall && busy_q);
+    reset_in_apb : cover (reset_fall && psel_q);
+  end
 
   // ---------------------------------------------------------------------------
   // Register writes against the period boundary
@@ -179,8 +193,8 @@ module bvr_cover_chk #(
   assign rail_offset = (bvr_paddr_i - BVR_REG_RAIL_BASE) & (BVR_REG_RAIL_STRIDE - 12'd1);
   assign dt_cmd_write = write_done && bvr_paddr_i >= BVR_REG_DT_CMD &&
                         bvr_paddr_i < BVR_REG_DT_CMD + 12'd24;
-  assign dt_phase    = 3'((bvr_paddr_i - BVR_REG_DT_CMD) >> 2);
-  assign coef_write  = write_done && rail_block && rail_offset >= 12'h010 && rail_offset <= 12'h01C;
+  assign dt_phase = 3'((bvr_paddr_i - BVR_REG_DT_CMD) >> 2);
+  assign coef_write = write_done && rail_block && rail_offset >= 12'h010 && rail_offset <= 12'h01C;
 
   // Configuration registers that go live at the boundary
   function automatic bit is_shadow(logic [11:0] addr);
@@ -215,15 +229,16 @@ module bvr_cover_chk #(
     end
   end
 
-  two_shadow_writes:      cover property (@(posedge clk)
-      shadow_write && !bvr_dpwm_period && last_shadow_vld_q && last_shadow_q == bvr_paddr_i);
-  write_in_boundary:      cover property (@(posedge clk) shadow_write && bvr_dpwm_period);
-  dt_cmd_across_boundary: cover property (@(posedge clk)
-      dt_cmd_write && bvr_dpwm_period && dt_pend_q[dt_phase]);
-  coef_write_in_commit:   cover property (@(posedge clk)
-      coef_write && bvr_regs_commit_read[RAILS > 1 ? 1'((bvr_paddr_i - BVR_REG_RAIL_BASE) >> 6) : 1'b0]);
-  cnt_clear_meets_count:  cover property (@(posedge clk)
-      rst_n && bvr_regs_cnt_clr && (|bvr_prot_shoot || |bvr_prot_oc_cut || bvr_fe_rej_evt));
+  always @(posedge clk) begin
+    two_shadow_writes :
+    cover (shadow_write && !bvr_dpwm_period && last_shadow_vld_q && last_shadow_q == bvr_paddr_i);
+    write_in_boundary : cover (shadow_write && bvr_dpwm_period);
+    dt_cmd_across_boundary : cover (dt_cmd_write && bvr_dpwm_period && dt_pend_q[dt_phase]);
+    coef_write_in_commit :
+    cover (coef_write && bvr_regs_commit_read[RAILS > 1 ? 1'((bvr_paddr_i - BVR_REG_RAIL_BASE) >> 6) : 1'b0]);
+    cnt_clear_meets_count :
+    cover (rst_n && bvr_regs_cnt_clr && (|bvr_prot_shoot || |bvr_prot_oc_cut || bvr_fe_rej_evt));
+  end
 
   // PE_SUM read with the cycle after a decision's first start as setup cycle
   logic first_start_q;
@@ -233,13 +248,16 @@ module bvr_cover_chk #(
     else first_start_q <= bvr_opt_group_start && bvr_opt_group_first && !bvr_pe_busy;
   end
 
-  pe_sum_read_at_first_start: cover property (@(posedge clk)
-      rst_n && first_start_q && bvr_psel_i && !bvr_penable_i && bvr_paddr_i == BVR_REG_PE_SUM);
+  always @(posedge clk) begin
+    pe_sum_read_at_first_start :
+    cover (rst_n && first_start_q && bvr_psel_i && !bvr_penable_i && bvr_paddr_i == BVR_REG_PE_SUM);
+  end
 
   // Dead-time command written while the rail switches, away from the boundary
-  dt_write_mid_period: cover property (@(posedge clk)
-      dt_cmd_write && bvr_dpwm_cnt > 9'd5 && bvr_dpwm_cnt < 9'd314 &&
-      bvr_seq_state[1:0] == BVR_RAIL_REGULATE);
+  always @(posedge clk) begin
+    dt_write_mid_period :
+    cover (dt_cmd_write && bvr_dpwm_cnt > 9'd5 && bvr_dpwm_cnt < 9'd314 && bvr_seq_state[1:0] == BVR_RAIL_REGULATE);
+  end
 
 endmodule
 
@@ -292,23 +310,23 @@ module bvr_cover_pe_chk #(
 
   `include "bvr_defs.vh"
 
-  localparam [1:0] SEQ_IDLE   = 2'd0;
+  localparam [1:0] SEQ_IDLE = 2'd0;
   localparam [1:0] SEQ_SETTLE = 2'd2;
-  localparam [1:0] SEQ_ACC    = 2'd3;
-  localparam [1:0] WIN_1      = 2'd0;
-  localparam [1:0] WIN_4      = 2'd3;
+  localparam [1:0] SEQ_ACC = 2'd3;
+  localparam [1:0] WIN_1 = 2'd0;
+  localparam [1:0] WIN_4 = 2'd3;
 
   // Source bits, in the order of the window-flag table
-  localparam int SRC_ERR   = 0;
+  localparam int SRC_ERR = 0;
   localparam int SRC_STATE = 1;
   localparam int SRC_COUNT = 2;
-  localparam int SRC_BAND  = 3;
+  localparam int SRC_BAND = 3;
   localparam int SRC_SHOOT = 4;
-  localparam int SRC_DT    = 5;
+  localparam int SRC_DT = 5;
   localparam int SRC_FLOOR = 6;
-  localparam int SRC_REJ   = 7;
-  localparam int SRC_LOAD  = 8;
-  localparam int SOURCES   = 9;
+  localparam int SRC_REJ = 7;
+  localparam int SRC_LOAD = 8;
+  localparam int SOURCES = 9;
 
   // ---------------------------------------------------------------------------
   // Sources seen in this cycle
@@ -378,15 +396,17 @@ module bvr_cover_pe_chk #(
     return sources == (SOURCES'(1) << source);
   endfunction
 
-  window_flag_err_band:   cover property (@(posedge clk) c2_vld_q && alone(report, SRC_ERR));
-  window_flag_rail_state: cover property (@(posedge clk) c2_vld_q && alone(report, SRC_STATE));
-  window_flag_phase_count:cover property (@(posedge clk) c2_vld_q && alone(report, SRC_COUNT));
-  window_flag_load_band:  cover property (@(posedge clk) c2_vld_q && alone(report, SRC_BAND));
-  window_flag_shoot:      cover property (@(posedge clk) c2_vld_q && alone(report, SRC_SHOOT));
-  window_flag_dt_write:   cover property (@(posedge clk) c2_vld_q && alone(report, SRC_DT));
-  window_flag_floor_write:cover property (@(posedge clk) c2_vld_q && alone(report, SRC_FLOOR));
-  window_flag_rejects:    cover property (@(posedge clk) c2_vld_q && alone(report, SRC_REJ));
-  window_flag_load_delta: cover property (@(posedge clk) c2_vld_q && alone(report, SRC_LOAD));
+  always @(posedge clk) begin
+    window_flag_err_band : cover (c2_vld_q && alone(report, SRC_ERR));
+    window_flag_rail_state : cover (c2_vld_q && alone(report, SRC_STATE));
+    window_flag_phase_count : cover (c2_vld_q && alone(report, SRC_COUNT));
+    window_flag_load_band : cover (c2_vld_q && alone(report, SRC_BAND));
+    window_flag_shoot : cover (c2_vld_q && alone(report, SRC_SHOOT));
+    window_flag_dt_write : cover (c2_vld_q && alone(report, SRC_DT));
+    window_flag_floor_write : cover (c2_vld_q && alone(report, SRC_FLOOR));
+    window_flag_rejects : cover (c2_vld_q && alone(report, SRC_REJ));
+    window_flag_load_delta : cover (c2_vld_q && alone(report, SRC_LOAD));
+  end
 
   // ---------------------------------------------------------------------------
   // Outlier burst: a reject-flagged window between two clean ones
@@ -405,32 +425,37 @@ module bvr_cover_pe_chk #(
     end
   end
 
-  outlier_burst_one_window: cover property (@(posedge clk)
-      c2_vld_q && report == '0 && report_vld_q && alone(report_q, SRC_REJ) &&
-      report_d1_vld_q && report_d1_q == '0);
+  always @(posedge clk) begin
+    outlier_burst_one_window :
+    cover (c2_vld_q && report == '0 && report_vld_q && alone(
+        report_q, SRC_REJ
+    ) && report_d1_vld_q && report_d1_q == '0);
+  end
 
   // ---------------------------------------------------------------------------
   // Phase shed while B is applied
   // ---------------------------------------------------------------------------
   function automatic bit shed_now();
     for (int r = 0; r < RAILS; r++)
-      if (hist_vld_q && bvr_seq_nactive_i[3*r+:3] < nactive_q[3*r+:3] &&
+    if (hist_vld_q && bvr_seq_nactive_i[3*r+:3] < nactive_q[3*r+:3] &&
           bvr_seq_state_i[2*r+:2] == BVR_RAIL_REGULATE)
-        return 1'b1;
+      return 1'b1;
     return 1'b0;
   endfunction
 
   logic b_window;
   assign b_window = order_q ? (win_q == WIN_1 || win_q == WIN_4) : (win_q != WIN_1 && win_q != WIN_4);
 
-  shed_in_b_window: cover property (@(posedge clk)
-      rst_n && busy_q && (seq_q == SEQ_SETTLE || seq_q == SEQ_ACC) && b_window && shed_now());
+  always @(posedge clk) begin
+    shed_in_b_window :
+    cover (rst_n && busy_q && (seq_q == SEQ_SETTLE || seq_q == SEQ_ACC) && b_window && shed_now());
+  end
 
   // ---------------------------------------------------------------------------
   // Rail-0 load rising or falling through the four windows of a clean A-B-B-A
   // group
   // ---------------------------------------------------------------------------
-  logic signed [LOAD_W-1:0] load_w_q[4];
+  logic signed [LOAD_W-1:0] load_w_q [4];
   logic                     ramp_q;
   logic signed [LOAD_W-1:0] load_now;
 
@@ -453,18 +478,22 @@ module bvr_cover_pe_chk #(
     end
   end
 
-  load_ramp_abba: cover property (@(posedge clk)
-      rst_n && bvr_pe_verdict_vld_o && !bvr_pe_group_flag_o && ramp_q);
+  always @(posedge clk) begin
+    load_ramp_abba : cover (rst_n && bvr_pe_verdict_vld_o && !bvr_pe_group_flag_o && ramp_q);
+  end
 
   // ---------------------------------------------------------------------------
   // Group-wide sources alone, once the load contrast is known
   // ---------------------------------------------------------------------------
-  group_flag_load_contrast:   cover property (@(posedge clk)
-      rst_n && busy_q && loadc_vld && loadc_flag && !group_flag_q && !reg_lost_q);
+  always @(posedge clk) begin
+    group_flag_load_contrast :
+    cover (rst_n && busy_q && loadc_vld && loadc_flag && !group_flag_q && !reg_lost_q);
+  end
   // A rail that stops regulating also changes state inside a window, so this
   // source is alone only when the change falls in the cycle of the last close.
-  group_flag_regulation_lost: cover property (@(posedge clk)
-      rst_n && busy_q && loadc_vld && reg_lost_q);
+  always @(posedge clk) begin
+    group_flag_regulation_lost : cover (rst_n && busy_q && loadc_vld && reg_lost_q);
+  end
 
   // ---------------------------------------------------------------------------
   // Variance reload going live at the boundary that ends the last window
@@ -476,7 +505,9 @@ module bvr_cover_pe_chk #(
     else last_close_q <= last_close && busy_q;
   end
 
-  var_init_at_group_end: cover property (@(posedge clk) last_close_q && bvr_regs_pe_var_load_i);
+  always @(posedge clk) begin
+    var_init_at_group_end : cover (last_close_q && bvr_regs_pe_var_load_i);
+  end
 
   // OPT_EN cleared at the boundary that ends the last window, and a load
   // contrast limit going live inside a group
@@ -493,9 +524,10 @@ module bvr_cover_pe_chk #(
     end
   end
 
-  abort_at_group_end:      cover property (@(posedge clk) rst_n && abort && |last_close_hist_q);
-  contrast_live_in_group:  cover property (@(posedge clk)
-      rst_n && busy_q && bvr_regs_pe_contrast_i != contrast_q);
+  always @(posedge clk) begin
+    abort_at_group_end : cover (rst_n && abort && |last_close_hist_q);
+    contrast_live_in_group : cover (rst_n && busy_q && bvr_regs_pe_contrast_i != contrast_q);
+  end
 
 endmodule
 
@@ -510,8 +542,8 @@ module bvr_cover_opt_chk #(
     input logic                period_i,
     input logic                enable_i,
     input logic [         5:0] shoot_i,
-    input logic [  RAILS-1:0] band_load_i,
-    input logic [  RAILS-1:0] regulate,
+    input logic [   RAILS-1:0] band_load_i,
+    input logic [   RAILS-1:0] regulate,
     input logic [        11:0] sw_edges,
     input logic [        11:0] member_q,
     input logic [         2:0] state_q,
@@ -530,13 +562,13 @@ module bvr_cover_opt_chk #(
     input logic                held_q,
     input logic                decided,
     input logic                new_conv,
-    input logic [  RAILS-1:0] common_q,
+    input logic [   RAILS-1:0] common_q,
     input logic [2*RAILS+11:0] conv_q,
     input logic [         3:0] slot_q
 );
 
-  localparam [2:0] ST_RUN    = 3'd4;
-  localparam [2:0] ST_WAIT   = 3'd7;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_WAIT = 3'd7;
   localparam [1:0] VERDICT_B = 2'd1;
   localparam [1:0] VERDICT_A = 2'd2;
 
@@ -557,57 +589,59 @@ module bvr_cover_opt_chk #(
   assign first_pair      = pairs_q == 4'd1 && pair_limit > 4'd1;
   assign last_pair       = pairs_q == pair_limit;
   assign in_decision     = rst_n && open_q && (state_q == ST_RUN || state_q == ST_WAIT);
-  assign rail_regulating = regulate[RAILS > 1 ? rail_q : 1'b0];
-  assign rail_band       = band_load_i[RAILS > 1 ? rail_q : 1'b0];
+  assign rail_regulating = regulate[RAILS>1?rail_q : 1'b0];
+  assign rail_band       = band_load_i[RAILS>1?rail_q : 1'b0];
   assign rail_shoot      = |shoot_i;
   assign rail_write      = |(sw_edges & member_q);
 
   // Verdicts of pooled decisions
-  b_better_first_pair:   cover property (@(posedge clk) b_better && first_pair);
-  b_better_last_pair:    cover property (@(posedge clk) b_better && last_pair);
-  a_better_first_pair:   cover property (@(posedge clk) a_better && first_pair);
-  a_better_last_pair:    cover property (@(posedge clk) a_better && last_pair);
-  decision_inconclusive: cover property (@(posedge clk) inconclusive && last_pair);
-  group_flagged_retried: cover property (@(posedge clk)
-      rst_n && state_q == ST_RUN && pe_result_i && pe_group_flag_i);
+  always @(posedge clk) begin
+    b_better_first_pair : cover (b_better && first_pair);
+    b_better_last_pair : cover (b_better && last_pair);
+    a_better_first_pair : cover (a_better && first_pair);
+    a_better_last_pair : cover (a_better && last_pair);
+    decision_inconclusive : cover (inconclusive && last_pair);
+    group_flagged_retried : cover (rst_n && state_q == ST_RUN && pe_result_i && pe_group_flag_i);
+  end
 
   // Step and setting
-  accept_same_direction: cover property (@(posedge clk) b_better && moved_cur_q);
-  accept_first:          cover property (@(posedge clk) b_better && !moved_cur_q);
-  accept_at_max_step:    cover property (@(posedge clk)
-      b_better && moved_cur_q && step_cur_q >= step_limit);
-  reverse_a_better:      cover property (@(posedge clk) a_better && step_cur_q > 8'd1);
-  reverse_at_one_tick:   cover property (@(posedge clk) a_better && step_cur_q == 8'd1);
-  inconclusive_double:   cover property (@(posedge clk)
-      inconclusive && early_cur_q && step_cur_q < step_limit);
-  inconclusive_reverse:  cover property (@(posedge clk) inconclusive && !early_cur_q);
-  inconclusive_at_max:   cover property (@(posedge clk)
-      inconclusive && early_cur_q && step_cur_q >= step_limit);
-  clamp_skip:            cover property (@(posedge clk) rst_n && skip && !held_q);
-  clamp_both_ways:       cover property (@(posedge clk) rst_n && skip && held_q);
+  always @(posedge clk) begin
+    accept_same_direction : cover (b_better && moved_cur_q);
+    accept_first : cover (b_better && !moved_cur_q);
+    accept_at_max_step : cover (b_better && moved_cur_q && step_cur_q >= step_limit);
+    reverse_a_better : cover (a_better && step_cur_q > 8'd1);
+    reverse_at_one_tick : cover (a_better && step_cur_q == 8'd1);
+    inconclusive_double : cover (inconclusive && early_cur_q && step_cur_q < step_limit);
+    inconclusive_reverse : cover (inconclusive && !early_cur_q);
+    inconclusive_at_max : cover (inconclusive && early_cur_q && step_cur_q >= step_limit);
+    clamp_skip : cover (rst_n && skip && !held_q);
+    clamp_both_ways : cover (rst_n && skip && held_q);
+  end
 
   // Convergence
-  group_converged: cover property (@(posedge clk)
-      rst_n && decided && new_conv && !conv_q[slot_q]);
-  rail_to_trim:    cover property (@(posedge clk)
-      rst_n && decided && new_conv && conv_q[slot_q^4'd1] && common_q[RAILS > 1 ? rail_q : 1'b0]);
+  always @(posedge clk) begin
+    group_converged : cover (rst_n && decided && new_conv && !conv_q[slot_q]);
+    rail_to_trim :
+    cover (rst_n && decided && new_conv && conv_q[slot_q^4'd1] && common_q[RAILS>1?rail_q : 1'b0]);
+  end
 
   // Decisions dropped, each cause alone, during a group or between two
-  drop_opt_en:    cover property (@(posedge clk) in_decision && !enable_i);
-  drop_shoot:     cover property (@(posedge clk)
-      in_decision && enable_i && period_i && rail_shoot && !rail_write && !rail_band && rail_regulating);
-  drop_sw_write:  cover property (@(posedge clk)
-      in_decision && enable_i && period_i && !rail_shoot && rail_write && !rail_band && rail_regulating);
-  drop_band:      cover property (@(posedge clk)
-      in_decision && enable_i && period_i && !rail_shoot && !rail_write && rail_band && rail_regulating);
-  drop_regulate:  cover property (@(posedge clk)
-      in_decision && enable_i && period_i && !rail_shoot && !rail_write && !rail_band && !rail_regulating);
-  sw_write_flags_group: cover property (@(posedge clk)
-      in_decision && state_q == ST_RUN && period_i && (|sw_edges) && !rail_write);
-  pairs_lowered:        cover property (@(posedge clk) rst_n && decided && pairs_q > pair_limit);
-  drop_between_groups: cover property (@(posedge clk)
-      rst_n && open_q && state_q == ST_WAIT && (!enable_i || (period_i &&
-      (rail_shoot || rail_write || rail_band || !rail_regulating))));
+  always @(posedge clk) begin
+    drop_opt_en : cover (in_decision && !enable_i);
+    drop_shoot :
+    cover (in_decision && enable_i && period_i && rail_shoot && !rail_write && !rail_band && rail_regulating);
+    drop_sw_write :
+    cover (in_decision && enable_i && period_i && !rail_shoot && rail_write && !rail_band && rail_regulating);
+    drop_band :
+    cover (in_decision && enable_i && period_i && !rail_shoot && !rail_write && rail_band && rail_regulating);
+    drop_regulate :
+    cover (in_decision && enable_i && period_i && !rail_shoot && !rail_write && !rail_band && !rail_regulating);
+    sw_write_flags_group :
+    cover (in_decision && state_q == ST_RUN && period_i && (|sw_edges) && !rail_write);
+    pairs_lowered : cover (rst_n && decided && pairs_q > pair_limit);
+    drop_between_groups :
+    cover (rst_n && open_q && state_q == ST_WAIT && (!enable_i || (period_i && (rail_shoot || rail_write || rail_band || !rail_regulating))));
+  end
 
 endmodule
 
@@ -632,16 +666,13 @@ module bvr_cover_edge_chk (
   logic [7:0] floor_effective;
   assign floor_effective = (floor_o > HARD_FLOOR) ? floor_o : HARD_FLOOR;
 
-  dt_cmd_meets_move:      cover property (@(posedge clk)
-      rst_n && update_i && sw_dt_wr_i && opt_wr_i);
-  dt_cmd_meets_band_load: cover property (@(posedge clk)
-      rst_n && update_i && sw_dt_wr_i && band_load_i);
-  floor_meets_move:       cover property (@(posedge clk)
-      rst_n && update_i && sw_floor_wr_i && (opt_wr_i || band_load_i));
-  floor_meets_raise:      cover property (@(posedge clk)
-      rst_n && update_i && sw_floor_wr_i && shoot_i);
-  shoot_at_floor:         cover property (@(posedge clk)
-      rst_n && update_i && shoot_i && shoot_dt_i <= floor_effective);
+  always @(posedge clk) begin
+    dt_cmd_meets_move : cover (rst_n && update_i && sw_dt_wr_i && opt_wr_i);
+    dt_cmd_meets_band_load : cover (rst_n && update_i && sw_dt_wr_i && band_load_i);
+    floor_meets_move : cover (rst_n && update_i && sw_floor_wr_i && (opt_wr_i || band_load_i));
+    floor_meets_raise : cover (rst_n && update_i && sw_floor_wr_i && shoot_i);
+    shoot_at_floor : cover (rst_n && update_i && shoot_i && shoot_dt_i <= floor_effective);
+  end
 
 endmodule
 
@@ -660,11 +691,12 @@ module bvr_cover_regs_chk (
     input logic       commit_on_armed
 );
 
-  irq_clear_meets_set:  cover property (@(posedge clk) rst_n && |(irq_clear & irq_set));
-  irq_enable_meets_set: cover property (@(posedge clk)
-      rst_n && |(irq_enable_write & pwdata & irq_set & ~irq_status_q));
-  commit_while_pending: cover property (@(posedge clk) rst_n && commit_on_pending);
-  commit_while_armed:   cover property (@(posedge clk) rst_n && commit_on_armed);
+  always @(posedge clk) begin
+    irq_clear_meets_set : cover (rst_n && |(irq_clear & irq_set));
+    irq_enable_meets_set : cover (rst_n && |(irq_enable_write & pwdata & irq_set & ~irq_status_q));
+    commit_while_pending : cover (rst_n && commit_on_pending);
+    commit_while_armed : cover (rst_n && commit_on_armed);
+  end
 
 endmodule
 
@@ -678,6 +710,8 @@ module bvr_cover_seq_chk (
     input logic [7:0] fault_set
 );
 
-  fault_clear_meets_set: cover property (@(posedge clk) rst_n && |(fault_clr_i & fault_set));
+  always @(posedge clk) begin
+    fault_clear_meets_set : cover (rst_n && |(fault_clr_i & fault_set));
+  end
 
 endmodule

@@ -33,7 +33,7 @@ UNITS = [
 ]
 
 COVER_SOURCE = "dv/checkers/bvr_cover_chk.sv"
-COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.M)
+COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s*(?:property\b|\()", re.M)
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 
 

@@ -126,12 +126,6 @@ task automatic test_cover_faults_b();
   u_iph_adc.force_code(4, 0, 0);
   cover_restart_b(BVR_FLT_OC, "rail B persistent OC");
 
-  // Overvoltage, crowbar
-  u_err_adc.force_code(rail, PROT_OV_CODE, 1000);
-  prot_expect_fault(1, BVR_FLT_OV, 1'b1, 4, "rail B OV");
-  u_err_adc.force_code(rail, 0, 0);
-  cover_restart_b(BVR_FLT_OV, "rail B OV");
-
   // Undervoltage
   u_err_adc.force_code(rail, PROT_UV_CODE, 1000);
   prot_expect_fault(1, BVR_FLT_UV, 1'b0, 8, "rail B UV");
@@ -176,6 +170,12 @@ task automatic test_cover_faults_b();
   prot_expect_fault(1, BVR_FLT_SHOOT, 1'b0, 2, "rail B shoot-through at 205");
   apb_write(BVR_REG_FLOOR + 12'd16, 32'h0000_0000);
   cover_restart_b(BVR_FLT_SHOOT, "rail B shoot-through at 205");
+
+  // Overvoltage, crowbar, last because its restart is a known failure
+  u_err_adc.force_code(rail, PROT_OV_CODE, 1000);
+  prot_expect_fault(1, BVR_FLT_OV, 1'b1, 4, "rail B OV");
+  u_err_adc.force_code(rail, 0, 0);
+  cover_restart_b(BVR_FLT_OV, "rail B OV");
   apb_read(BVR_REG_FAULT0, data);
   tb_check(data == 32'd0, $sformatf("FAULT0 reads 0x%02h after rail B faults", data));
 endtask
