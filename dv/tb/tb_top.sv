@@ -38,6 +38,7 @@
 `include "bvr_opt_chk.sv"
 `include "bvr_dtopt_move_chk.sv"
 `include "bvr_opt_ref.sv"
+`include "bvr_cover_chk.sv"
 `include "bvr_binds.sv"
 `endif
 
@@ -554,6 +555,7 @@ module tb_top;
 `include "tests_start_4p2.svh"
 `include "tests_regs.svh"
 `include "tests_race.svh"
+`include "tests_cover.svh"
 `endif
 
   // ---------------------------------------------------------------------------
@@ -640,6 +642,7 @@ module tb_top;
   end
   `BVR_REGS_TESTS
   `BVR_RACE_TESTS
+  `BVR_COVER_TESTS
 `endif
 
 endmodule
