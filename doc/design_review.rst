@@ -262,15 +262,17 @@ that follows.
        build (six, four and two phases), selected by the rail count and
        rail index. The banks come from a design script beside their include
        file, which keeps 50 degrees of phase margin, stability at the
-       soft-start gain and a soft-start ramp lag of at most 20 codes, and
-       takes the quietest bank that holds a 5 A per phase step within
-       24 mV (Interface Specification, section 6.3). The new banks keep
+       soft-start gain and a soft-start ramp lag of at most 20 codes, checks
+       the six-phase bank against the restart after an OV crowbar, and takes
+       the quietest bank that holds a 5 A per phase step within 24 mV
+       (Interface Specification, section 6.3). The new banks keep
        most of a one-code kick, so the averaged frozen-converter check
        stays, and its hold grew to 12 samples so that a code below
        ``UV_THR`` reaches the undervoltage check first.
      - ``6p restart_1000``, ``6p duty_steady``, ``4p2 duty_steady_a``,
        ``4p2 duty_steady_b``, ``6p load_step``, ``6p load_step_opt``,
-       ``4p2 fault_one_rail``, ``6p fault_uv``, ``6p fault_err_frozen``,
+       ``4p2 fault_one_rail``, ``6p fault_ov``, ``6p fault_uv``,
+       ``6p fault_err_frozen``,
        ``unit-seqopt seq_frozen``, ``6p reg_reset``, ``4p2 reg_reset``,
        ``unit-regs header_map``
 

@@ -382,23 +382,25 @@ keeps the banks with at least 50 degrees of phase margin and 6 dB of gain
 margin that stay stable at the soft-start gain (section 5.2), follow the
 soft-start ramp of 1 mV per period at that gain within 20 error codes, and
 hold a load step of 5 A per phase within 24 mV in a time-domain model of the
-phases. Of these it takes the bank that moves the duty least for an error code
-toggling at the sample rate, and within 10 % of that the one with the
-strongest integral term.
+phases. The six-phase bank must also restart without more than 129 mV of
+overshoot from an output 46 mV below a set-point code of 0, which is how a
+restart after an OV crowbar and discharge begins. Of these banks it takes the
+one that moves the duty least for an error code toggling at the sample rate,
+and within 10 % of that the one with the strongest integral term.
 
 The table below gives the reset banks and their figures on that model. The
 duty moves are in ticks for one error code at full phase count: the move at
 once (B0), the amplitude for a code toggling at the sample rate, and the
 integral term's move per sample.
 
-========  ======  =====  ======  ==  ===  ==  =====  =========  ======  ======  =====  ========  ========
-Rail      B0      B1     B2      A1  A2   A3  SHIFT  Crossover  Phase   Gain    Move   Toggling  Integral
+========  ======  =====  ======  ==  ===  ==  =====  =========  ======  =======  ====  ========  ========
+Rail      B0      B1     B2      A1  A2   A3  SHIFT  Crossover  Phase   Gain     Move  Toggling  Integral
                                                                 margin  margin
-========  ======  =====  ======  ==  ===  ==  =====  =========  ======  ======  =====  ========  ========
-6 phases  -8950   17391  -8449   10  -9   3   2      109 kHz    51 deg  7.8 dB  140    84        0.50
-4 phases  -13351  26068  -12724  42  -38  12  4      85 kHz     51 deg  6.5 dB  52     30        0.22
-2 phases  -12743  24202  -11488  19  -17  6   3      55 kHz     51 deg  6.0 dB  100    61        0.60
-========  ======  =====  ======  ==  ===  ==  =====  =========  ======  ======  =====  ========  ========
+========  ======  =====  ======  ==  ===  ==  =====  =========  ======  =======  ====  ========  ========
+6 phases  -10804  21105  -10307  9   -7   2   2      124 kHz    50 deg  11.5 dB  169   120       0.38
+4 phases  -13351  26068  -12724  42  -38  12  4      85 kHz     51 deg  6.5 dB   52    30        0.22
+2 phases  -12743  24202  -11488  19  -17  6   3      55 kHz     51 deg  6.0 dB   100   61        0.60
+========  ======  =====  ======  ==  ===  ==  =====  =========  ======  =======  ====  ========  ========
 
 Software can load any other bank through the shadow registers.
 
@@ -939,7 +941,7 @@ the rail's full phase count, with the words listed below.
 ==========================  ==========  ==========  ==========  ==========
 Rail                        COEF01      COEF23      COEF45      COEF_SHIFT
 ==========================  ==========  ==========  ==========  ==========
-Six-phase build             0x43EFDD0A  0x000ADEFF  0x0003FFF7  0x2
+Six-phase build             0x5271D5CC  0x0009D7BD  0x0002FFF9  0x2
 4+2 build, rail A           0x65D4CBD9  0x002ACE4C  0x000CFFDA  0x4
 4+2 build, rail B           0x5E8ACE39  0x0013D320  0x0006FFEF  0x3
 ==========================  ==========  ==========  ==========  ==========

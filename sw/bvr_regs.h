@@ -354,9 +354,9 @@
 #define BVR_SHED_RESET                0x00400000u
 #define BVR_SHED_THR_RESET            0x00640096u
 #define BVR_ERR_BAND_RESET            0x0000000Au
-#define BVR_COEF01_RESET_6P           0x43EFDD0Au
-#define BVR_COEF23_RESET_6P           0x000ADEFFu
-#define BVR_COEF45_RESET_6P           0x0003FFF7u
+#define BVR_COEF01_RESET_6P           0x5271D5CCu
+#define BVR_COEF23_RESET_6P           0x0009D7BDu
+#define BVR_COEF45_RESET_6P           0x0002FFF9u
 #define BVR_COEF_SHIFT_RESET_6P       0x00000002u
 #define BVR_COEF01_RESET_4P           0x65D4CBD9u
 #define BVR_COEF23_RESET_4P           0x002ACE4Cu

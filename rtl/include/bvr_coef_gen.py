@@ -48,16 +48,24 @@ SOFT_GAIN    = 1.0 / 8.0
 RAMP_TICKS   = TICKS / VIN * 1e-3
 RAMP_LAG_MAX = 20.0
 
+# Restart after an OV crowbar and discharge: the output starts RESTART_DIP
+# below a set-point code of 0 with no load. The six-phase build tests it, and
+# its bank may overshoot the set point by at most RESTART_OVER_MAX on the
+# phase model, which the earlier single bank (129 mV there) passed with.
+RESTART_DIP      = 46e-3
+RESTART_OVER_MAX = 129e-3
+RESTART_PERIODS  = 120
+
 # Candidate grid: pole radius, and zero frequencies as fractions of crossover
 POLE_RADIUS  = (0.3, 0.9)
 ZERO_LOW     = (0.08, 0.12, 0.16, 0.2, 0.25, 0.3, 0.4)
 ZERO_HIGH    = (0.16, 0.2, 0.25, 0.3, 0.4, 0.5, 0.7, 1.0, 1.4)
 
-# Rails: name, full phase count, crossover candidates, load step
+# Rails: name, full phase count, crossover candidates, load step, restart check
 RAILS = (
-    ("6P", 6, (110e3, 125e3, 140e3), (20.0, 50.0)),
-    ("4P", 4, (70e3, 85e3, 100e3, 115e3), (10.0, 30.0)),
-    ("2P", 2, (40e3, 55e3, 70e3), (5.0, 15.0)),
+    ("6P", 6, (110e3, 125e3, 140e3), (20.0, 50.0), True),
+    ("4P", 4, (70e3, 85e3, 100e3, 115e3), (10.0, 30.0), False),
+    ("2P", 2, (40e3, 55e3, 70e3), (5.0, 15.0), False),
 )
 
 FIELDS = ("B0", "B1", "B2", "A1", "A2", "A3", "SHIFT")
@@ -249,10 +257,74 @@ def load_step(rail, bank, loads, t_up=60e-6, t_down=160e-6, t_end=260e-6):
     return np.max(np.abs(trace[up:] - VOUT))
 
 
+def restart_overshoot(rail, bank):
+    """Largest output above the soft-start set point after a start from
+    RESTART_DIP below it, at the soft-start gain and UMIN."""
+    phases = rail.phases
+    cycles = RESTART_PERIODS * PERIOD_CYC
+    offsets = [int(round(k * TICKS / phases)) for k in range(phases)]
+    starts = [offset // 32 for offset in offsets]
+    slot_of_request = {(start - ERR_ADV) % PERIOD_CYC: k for k, start in enumerate(starts)}
+    ready = ADC_CYC + FE_CYC + COMP_CYC
+    dmax = TICKS - 2 * DT_TICKS - (32 + MIN_PULSE)
+    soft_shift = int(round(np.log2(1.0 / SOFT_GAIN)))
+
+    coef = np.array(bank[0:6], dtype=np.int64)
+    u_preset = UMIN * int(U_PER_TICK)
+    errors = [0, 0]
+    outputs = [u_preset] * 3
+    first = True
+    duty = UMIN
+    current = [0.0] * phases
+    v_cap = -RESTART_DIP
+    v_set = 0.0
+    hs_begin = [None] * phases
+    hs_end = [None] * phases
+    queue = []
+    worst = -np.inf
+    for c in range(cycles):
+        if c % PERIOD_CYC == 0 and c > 0:
+            v_set += 1e-3
+        v_out = v_cap + ESR * sum(current)
+        worst = max(worst, v_out - v_set)
+
+        # error sample at the soft-start gain, first update from the preset
+        if (c % PERIOD_CYC) in slot_of_request:
+            code = int(np.clip(np.round((v_out - v_set) / ERR_LSB), -128, 127))
+            queue.append((c + ready, (code * ERR_SCALE) >> soft_shift))
+        while queue and queue[0][0] == c:
+            e = queue.pop(0)[1]
+            if first:
+                total = int(coef[0] * e + (u_preset << bank[6]))
+                first = False
+            else:
+                total = int(coef[0] * e + coef[1] * errors[0] + coef[2] * errors[1]
+                            + coef[3] * outputs[0] + coef[4] * outputs[1] + coef[5] * outputs[2])
+            u = min(max(total >> bank[6], UMIN * 256), UMAX * 256)
+            errors = [e, errors[0]]
+            outputs = [u, outputs[0], outputs[1]]
+            duty = u >> 8
+
+        for k in range(phases):
+            if (c + LATCH_CYC - starts[k]) % PERIOD_CYC == 0:
+                d = min(max(duty, 32 + MIN_PULSE), dmax)
+                begin = (c + LATCH_CYC) * 32 + offsets[k] % 32 + DT_TICKS
+                hs_begin[k], hs_end[k] = begin, begin + d
+
+        tick0 = 32 * c
+        for k in range(phases):
+            on = 0
+            if hs_begin[k] is not None:
+                on = max(0, min(hs_end[k], tick0 + 32) - max(hs_begin[k], tick0))
+            current[k] += (VIN * on / 32.0 - v_out) / L_PHASE * T_CLK
+        v_cap += sum(current) / C_OUT * T_CLK
+    return worst
+
+
 # -----------------------------------------------------------------------------
 # Selection
 # -----------------------------------------------------------------------------
-def design(name, phases, crossovers, loads):
+def design(name, phases, crossovers, loads, restart):
     """Among the banks that meet the margins and the load step, and whose duty
     move at the Nyquist rate is within QUIET_SPAN of the quietest one, the
     bank with the strongest integral term."""
@@ -269,6 +341,8 @@ def design(name, phases, crossovers, loads):
             break
         step = load_step(rail, bank, loads)
         if step > STEP_MAX:
+            continue
+        if restart and restart_overshoot(rail, bank) > RESTART_OVER_MAX:
             continue
         if quiet is None:
             quiet = nyquist
@@ -292,6 +366,8 @@ def report(name, rail, bank, result, step, loads):
         "%.2f ticks per sample through the integrator" % (kick, nyquist, integral),
         "  soft-start ramp followed %.1f codes behind" % ramp_lag(rail.phases, bank),
         "  %.0f to %.0f A step, worst deviation %.1f mV" % (loads[0], loads[1], step * 1e3),
+        "  restart %.0f mV below the set point, overshoot %.1f mV"
+        % (RESTART_DIP * 1e3, restart_overshoot(rail, bank) * 1e3),
     ]
     sys.stderr.write("\n".join(lines) + "\n")
 
@@ -302,8 +378,8 @@ def verilog_value(value, width):
 
 def main():
     banks = []
-    for name, phases, crossovers, loads in RAILS:
-        rail, bank, result, step = design(name, phases, crossovers, loads)
+    for name, phases, crossovers, loads, restart in RAILS:
+        rail, bank, result, step = design(name, phases, crossovers, loads, restart)
         report(name, rail, bank, result, step, loads)
         banks.append((name, phases, bank, result))
 

@@ -7,9 +7,9 @@
 
 localparam integer BVR_RST_BANK_W = 101;
 
-// 6 phases: 109 kHz crossover, 51 degrees phase margin, 7.8 dB gain margin
+// 6 phases: 124 kHz crossover, 50 degrees phase margin, 11.5 dB gain margin
 localparam [BVR_RST_BANK_W-1:0] BVR_RST_BANK_6P = {
-  5'd2, 16'sd3, -16'sd9, 16'sd10, -16'sd8449, 16'sd17391, -16'sd8950
+  5'd2, 16'sd2, -16'sd7, 16'sd9, -16'sd10307, 16'sd21105, -16'sd10804
 };
 
 // 4 phases: 85 kHz crossover, 51 degrees phase margin, 6.5 dB gain margin
