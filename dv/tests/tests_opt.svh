@@ -62,11 +62,11 @@ endfunction
 // Status polling
 // -----------------------------------------------------------------------------
 longint opt_enabled_at;
-longint opt_converged_at;
-longint opt_settled_at;
+longint opt_converged_at        = -1;
+longint opt_settled_at          = -1;
 int     opt_settled_polls;
 int     opt_hold_polls;
-int     opt_converged_decisions;
+int     opt_converged_decisions = -1;
 bit     opt_poll_on;
 
 task automatic opt_status_clear(longint enabled_at);
