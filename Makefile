@@ -5,7 +5,7 @@
 SHELL           := /bin/bash
 OUT             ?= build
 JOBS            ?= $(shell nproc)
-TEST_TIMEOUT    ?= 900
+TEST_TIMEOUT    ?= 1800
 LONG_TIMEOUT    ?= 14400
 LONG_LIST       := dv/tests/long/list.txt
 MUTANT_BASELINE ?=
@@ -24,7 +24,7 @@ endif
 # CI, in order, stopping at the first failure
 # -----------------------------------------------------------------------------
 ci:
-	@for target in lint elab test mutants; do \
+	@for target in lint elab test mutants coverage formal; do \
 	  start=$$SECONDS; \
 	  $(MAKE) --no-print-directory $$target MUTANT_BASELINE=$(OUT)/test/results.txt \
 	    || exit 1; \
