@@ -216,8 +216,10 @@ to have been off for at least the effective dead time.
 ==========================  =================================================
 Event                       Effect
 ==========================  =================================================
-Cycle-by-cycle overcurrent  In DEAD_LH the phase returns to LS_ON at once. In
-(``oc_cut``)                HS_ON the high side turns off at once and LS on
+Cycle-by-cycle overcurrent  In DEAD_LH the phase returns to LS_ON once
+(``oc_cut``)                DT_HL has passed since HS last turned off, and
+                            until then it waits in DEAD_LH with HS off. In
+                            HS_ON the high side turns off at once and LS on
                             follows one DT_HL later. In LS_ON after the
                             cycle's LS-on edge, or in the cycle of the start
                             decision, the next cycle of the phase is skipped
@@ -226,8 +228,9 @@ All-off (rail fault)        Both gates of every phase of the rail go low at
                             the next clock edge and stay low. All-off wins
                             over the crowbar.
 OV crowbar (rail fault)     HS_ON ends through DEAD_HL into LS_ON, DEAD_LH
-                            returns to LS_ON at once, and LS stays on with no
-                            latch and no new start until the fault is cleared.
+                            returns to LS_ON as on an overcurrent cut, and LS
+                            stays on with no latch and no new start until the
+                            fault is cleared.
 Reset                       Both gates of every phase go low asynchronously.
 ==========================  =================================================
 

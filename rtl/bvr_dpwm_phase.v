@@ -47,12 +47,16 @@ module bvr_dpwm_phase #(
   // ---------------------------------------------------------------------------
   localparam integer AGE_W = 9;
   localparam integer LS_AGE_W = 4;
+  localparam integer HS_IDLE_W = 4;
   localparam integer SHORT_W = 9;
   localparam integer COUNT_W = 3;
   localparam integer DUTY_RAW_W = 16;
   localparam integer DUTY_LOW_W = 15;
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
   localparam [LS_AGE_W-1:0] LS_AGE_MAX = {LS_AGE_W{1'b1}};
+  localparam [HS_IDLE_W-1:0] HS_IDLE_MAX = {HS_IDLE_W{1'b1}};
+  // Reset holds HS low for at least one cycle, so the count leaves reset at one
+  localparam [HS_IDLE_W-1:0] HS_IDLE_RESET = 4'd1;
   localparam [COUNT_W-1:0] COUNT_LOAD = L_LATCH[COUNT_W-1:0] - 1'b1;
   localparam [SHORT_W-1:0] MIN_ON_BASE = 9'd32;
 
@@ -187,6 +191,9 @@ module bvr_dpwm_phase #(
   reg [AGE_W-1:0] age_q;
   reg [LS_AGE_W-1:0] ls_age_q;
   reg [SHORT_W-1:0] ls_min_q;
+  reg [HS_IDLE_W-1:0] hs_idle_q;
+  reg [BVR_FINE_W-1:0] hs_off_fine_q;
+  reg hl_hold_q;
   reg skip_q;
   reg alive_q;
   reg [SHORT_W-1:0] cur_hs_on_q;
@@ -205,6 +212,7 @@ module bvr_dpwm_phase #(
   reg [AGE_W-1:0] age_d;
   reg [LS_AGE_W-1:0] ls_age_d;
   reg [SHORT_W-1:0] ls_min_d;
+  reg hl_hold_d;
   reg skip_d;
   reg alive_d;
   reg pending_d;
@@ -214,6 +222,7 @@ module bvr_dpwm_phase #(
 
   wire [AGE_W-1:0] age_inc = (age_q == AGE_MAX) ? age_q : age_q + 1'b1;
   wire [LS_AGE_W-1:0] ls_age_inc = (ls_age_q == LS_AGE_MAX) ? ls_age_q : ls_age_q + 1'b1;
+  wire [HS_IDLE_W-1:0] hs_idle_inc = (hs_idle_q == HS_IDLE_MAX) ? hs_idle_q : hs_idle_q + 1'b1;
 
   // A start keeps the fine code of its offset. When the low side has not yet
   // been on for 32 + MIN_PULSE ticks, the start slips by whole cycles.
@@ -228,6 +237,13 @@ module bvr_dpwm_phase #(
   wire [AGE_W-1:0] cut_ls_cycle = age_inc + {{(AGE_W - 3) {1'b0}}, cur_dt_hl_q[7:5]};
   wire cut_ls_now = (cur_dt_hl_q[7:5] == 3'd0);
 
+  // Earliest LS on after the last HS off, counted from that edge
+  wire [BVR_DT_W-1:0] hl_due = {3'd0, hs_off_fine_q} + cur_dt_hl_q;
+  wire [HS_IDLE_W-1:0] hl_due_cycle = {1'b0, hl_due[BVR_DT_W-1:BVR_FINE_W]};
+  wire hl_wait = hs_idle_inc < hl_due_cycle;
+  wire hl_due_now = hs_idle_inc == hl_due_cycle;
+  wire [BVR_FINE_W-1:0] hl_fine = hl_due_now ? hl_due[BVR_FINE_W-1:0] : {BVR_FINE_W{1'b0}};
+
   always @* begin
     state_d     = state_q;
     hs_d        = hs_q;
@@ -238,6 +254,7 @@ module bvr_dpwm_phase #(
     age_d       = age_inc;
     ls_age_d    = ls_age_inc;
     ls_min_d    = ls_min_q;
+    hl_hold_d   = 1'b0;
     skip_d      = skip_q;
     alive_d     = alive_q;
     pending_d   = pending_q;
@@ -301,13 +318,22 @@ module bvr_dpwm_phase #(
 
         // Low side off, high side pending
         BVR_PH_DEAD_LH: begin
-          if (cut) begin
-            state_d   = BVR_PH_LS_ON;
-            ls_d      = 1'b1;
-            fine_ls_d = {BVR_FINE_W{1'b0}};
-            ls_age_d  = {LS_AGE_W{1'b0}};
-            ls_min_d  = cur_min_on_q;
-            alive_d   = 1'b0;
+          if (cut || hl_hold_q) begin
+            alive_d = 1'b0;
+
+            // A one-cycle all-off can restart the phase before DT_HL has
+            // passed since HS went off. The phase then holds in DEAD_LH with
+            // its age frozen, so the planned HS-on is never reached.
+            if (hl_wait) begin
+              hl_hold_d = 1'b1;
+              age_d     = age_q;
+            end else begin
+              state_d   = BVR_PH_LS_ON;
+              ls_d      = 1'b1;
+              fine_ls_d = hl_fine;
+              ls_age_d  = {LS_AGE_W{1'b0}};
+              ls_min_d  = cur_min_on_q + {4'd0, hl_fine};
+            end
           end else begin
             mid_d = mid_now;
             if (age_inc == {5'd0, cur_hs_on_q[SHORT_W-1:BVR_FINE_W]}) begin
@@ -380,27 +406,30 @@ module bvr_dpwm_phase #(
   // ---------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= BVR_PH_OFF;
-      hs_q         <= 1'b0;
-      ls_q         <= 1'b0;
-      fine_hs_q    <= {BVR_FINE_W{1'b0}};
-      fine_ls_q    <= {BVR_FINE_W{1'b0}};
-      start_q      <= 1'b0;
-      iph_req_q    <= 1'b0;
-      iph_pre_q    <= 1'b0;
-      pending_q    <= 1'b0;
-      countdown_q  <= {COUNT_W{1'b0}};
-      age_q        <= AGE_MAX;
-      ls_age_q     <= LS_AGE_MAX;
-      ls_min_q     <= {SHORT_W{1'b0}};
-      skip_q       <= 1'b0;
-      alive_q      <= 1'b0;
-      cur_hs_on_q  <= {SHORT_W{1'b0}};
-      cur_hs_off_q <= {BVR_TICK_W{1'b0}};
-      cur_ls_on_q  <= {BVR_TICK_W{1'b0}};
-      cur_mid_q    <= {AGE_W{1'b0}};
-      cur_dt_hl_q  <= {BVR_DT_W{1'b0}};
-      cur_min_on_q <= {SHORT_W{1'b0}};
+      state_q       <= BVR_PH_OFF;
+      hs_q          <= 1'b0;
+      ls_q          <= 1'b0;
+      fine_hs_q     <= {BVR_FINE_W{1'b0}};
+      fine_ls_q     <= {BVR_FINE_W{1'b0}};
+      start_q       <= 1'b0;
+      iph_req_q     <= 1'b0;
+      iph_pre_q     <= 1'b0;
+      pending_q     <= 1'b0;
+      countdown_q   <= {COUNT_W{1'b0}};
+      age_q         <= AGE_MAX;
+      ls_age_q      <= LS_AGE_MAX;
+      ls_min_q      <= {SHORT_W{1'b0}};
+      hs_idle_q     <= HS_IDLE_RESET;
+      hs_off_fine_q <= {BVR_FINE_W{1'b0}};
+      hl_hold_q     <= 1'b0;
+      skip_q        <= 1'b0;
+      alive_q       <= 1'b0;
+      cur_hs_on_q   <= {SHORT_W{1'b0}};
+      cur_hs_off_q  <= {BVR_TICK_W{1'b0}};
+      cur_ls_on_q   <= {BVR_TICK_W{1'b0}};
+      cur_mid_q     <= {AGE_W{1'b0}};
+      cur_dt_hl_q   <= {BVR_DT_W{1'b0}};
+      cur_min_on_q  <= {SHORT_W{1'b0}};
     end else begin
       state_q   <= state_d;
       hs_q      <= hs_d;
@@ -412,8 +441,17 @@ module bvr_dpwm_phase #(
       age_q     <= age_d;
       ls_age_q  <= ls_age_d;
       ls_min_q  <= ls_min_d;
+      hl_hold_q <= hl_hold_d;
       skip_q    <= skip_d;
       alive_q   <= alive_d;
+
+      // Time since HS last went off
+      if (hs_q && !hs_d) begin
+        hs_idle_q     <= {HS_IDLE_W{1'b0}};
+        hs_off_fine_q <= fine_hs_d;
+      end else begin
+        hs_idle_q <= hs_idle_inc;
+      end
 
       if (accept) countdown_q <= COUNT_LOAD;
       else if (countdown_q != {COUNT_W{1'b0}}) countdown_q <= countdown_q - 1'b1;

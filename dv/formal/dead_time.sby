@@ -2,7 +2,7 @@
 # dead_time.sby : dead times at the gates against their floors
 # =============================================================================
 # held_fault proves the floors with all-off lasting two cycles or more.
-# short_fault is bounded to depth 16 and shows the one-cycle all-off case.
+# short_fault allows a one-cycle all-off and is bounded to depth 16.
 
 [tasks]
 held_fault

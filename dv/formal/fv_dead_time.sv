@@ -152,9 +152,9 @@ module fv_dead_time (
   // ---------------------------------------------------------------------------
   // Fault response
   // ---------------------------------------------------------------------------
-  // All-off is taken to last at least two cycles. A one-cycle all-off followed
-  // by a restart and a cut in DEAD_LH turns LS on 192 ticks after HS went off,
-  // below a floor above 192, and is kept as its own case.
+  // held_fault takes all-off to last at least two cycles. FV_SHORT_ALL_OFF
+  // drops that, so a one-cycle all-off can be followed by a restart and a cut
+  // in DEAD_LH while HS went off less than DT_HL ago.
   reg all_off_q = 1'b0;
   reg all_off_before_q = 1'b0;
 
@@ -276,6 +276,8 @@ module fv_dead_time (
   wire [13:0] cur_hs_off = u_phase.cur_hs_off_q;
   wire [13:0] cur_ls_on = u_phase.cur_ls_on_q;
   wire [ 7:0] cur_dt_hl = u_phase.cur_dt_hl_q;
+  wire [ 3:0] hs_idle = u_phase.hs_idle_q;
+  wire [ 4:0] hs_idle_fine = u_phase.hs_off_fine_q;
 
   // Tick of the planned HS-on after the LS turn-off, and of the planned LS-on
   // after the HS turn-off
@@ -289,6 +291,8 @@ module fv_dead_time (
       assert (state <= DEAD_HL);
       assert (gate_hs == (state == HS_ON) && gate_ls == (state == LS_ON));
       assert (countdown <= 3'd4);
+      assert (hs_idle == ((hs_age > 9'd15) ? 4'd15 : hs_age[3:0]));
+      assert (hs_idle_fine == hs_off_fine);
       if (u_phase.pending_q || state != OFF) assert (primed_q);
       assert (pend_lh_q <= dt_lh_s1 && pend_hl_q <= dt_hl_s1);
       if (primed_q) begin

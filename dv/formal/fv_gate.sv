@@ -148,6 +148,8 @@ module fv_gate (
   wire [13:0] cur_hs_off = u_phase.cur_hs_off_q;
   wire [13:0] cur_ls_on = u_phase.cur_ls_on_q;
   wire [ 7:0] cur_dt_hl = u_phase.cur_dt_hl_q;
+  wire [ 3:0] hs_idle = u_phase.hs_idle_q;
+  wire [ 4:0] hs_idle_fine = u_phase.hs_off_fine_q;
 
   // Tick of the planned HS-on after the LS turn-off, and of the planned LS-on
   // after the HS turn-off
@@ -163,6 +165,8 @@ module fv_gate (
       assert (state <= DEAD_HL);
       assert (gate_hs == (state == HS_ON) && gate_ls == (state == LS_ON));
       assert (countdown <= 3'd4);
+      assert (hs_idle == ((hs_age > 9'd15) ? 4'd15 : hs_age[3:0]));
+      assert (hs_idle_fine == hs_off_fine);
       if (u_phase.pending_q || state != OFF) assert (primed_q);
       if (primed_q) begin
         assert (dt_lh_s1 >= HARD_FLOOR && dt_lh_s1 <= DT_MAX);
