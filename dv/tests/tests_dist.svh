@@ -1229,7 +1229,7 @@ endtask
 // -----------------------------------------------------------------------------
 // A phase is shed while the first common-mode group runs B1. The window is
 // flagged, B goes back to A at the next boundary, the group yields no
-// decision and the same edge type is retried on the remaining phases.
+// decision and is run again with the decision's own A and B.
 task automatic test_opt_shed_b();
   localparam real AMPS = 30.0;
   int          tb_period;
@@ -1278,10 +1278,11 @@ task automatic test_opt_shed_b();
   tb_check(dist_last_code == 2'd0 || dist_no_verdict > 0,
            $sformatf("verdict %0d from the group with the shed", dist_last_code));
   dist_wait_b_apply(3 * dist_group_periods(), "retry after the shed");
+  // The rerun belongs to the same decision, so it keeps the decision's A, B
+  // and edges, the shed phase's included
   tb_check(dist_retries == 1, "the group with the shed was not retried");
-  tb_check(dist_members[11:10] == 2'b00, "retried group moves the shed phase");
-  tb_check((dist_members & members) == (members & 12'h3FF),
-           $sformatf("retried group moves %03h, expected %03h", dist_members, members & 12'h3FF));
+  tb_check(dist_members == members,
+           $sformatf("retried group moves %03h, expected %03h", dist_members, members));
   dist_wait_groups(verdicts + 2, 2 * dist_group_periods(), "retry after the shed");
   dist_watch_stop();
   dist_summary("opt_shed_b");
@@ -1330,10 +1331,12 @@ task automatic test_opt_outlier_burst();
 
   // Flags per window, from PE_STATUS and from the period log
   busy_from = -1;
-  for (int n = g0 - 4; n <= g0 + 4; n++) if (busy_from < 0 && dist_pe_busy[n%DIST_RING]) busy_from = n;
+  for (int n = g0 - (dist_g + dist_w); n <= g0 + 4; n++)
+    if (busy_from < 0 && dist_pe_busy[n%DIST_RING]) busy_from = n;
   $display("opt_outlier_burst: group from period %0d, PE_STATUS busy from %0d, burst %0d to %0d",
            g0, busy_from, burst, burst + BURST);
-  tb_check(busy_from == g0 || busy_from == g0 - 1,
+  // Busy covers the lead-in, which is shorter than W + G
+  tb_check(busy_from >= g0 - (dist_g + dist_w) && busy_from <= g0,
            $sformatf("estimator busy from period %0d, A1 settle computed at %0d", busy_from, g0));
   for (int k = 0; k < 4; k++) begin
     seen[k]  = dist_pe_flag[(g0+(k+1)*(dist_g+dist_w)-1)%DIST_RING];
@@ -1825,8 +1828,11 @@ task automatic test_dt_write_opt();
 
   dist_wait_groups(verdicts + 1, 2 * dist_group_periods(), "write in B");
   wait_periods(2);
-  tb_check(dist_flagged + dist_no_verdict >= 1, "the group with the write was not flagged");
-  tb_check(dist_live_of(PHASE, 1'b0) == VALUE && dist_live_of(PHASE, 1'b1) == VALUE,
+  // The write to a phase of the group drops the decision, and the next one
+  // runs the same group from the written values, at A or at its B
+  tb_check(dist_flagged + dist_no_verdict >= 1, "the group with the write gave a verdict");
+  tb_check((dist_live_of(PHASE, 1'b0) == VALUE || dist_live_of(PHASE, 1'b0) == VALUE - 16) &&
+           (dist_live_of(PHASE, 1'b1) == VALUE || dist_live_of(PHASE, 1'b1) == VALUE - 16),
            $sformatf("phase %0d at %0d/%0d after the group, written %0d", PHASE,
                      dist_live_of(PHASE, 1'b0), dist_live_of(PHASE, 1'b1), VALUE));
   dist_watch_stop();
