@@ -7,8 +7,9 @@ stages on a 5 V intermediate bus. Every phase switches at 1 MHz from one
 320 MHz clock, and each gate edge carries a 5-bit fine code for the gate
 driver's calibrated delay line, so duty and dead time move in steps of
 97.66 ps. A hardware perturb-and-observe loop tunes the 12 dead times against
-the measured input power, acting only on samples and windows that have passed
-their checks.
+the measured input power. Each decision pools the evidence of mirrored pairs of
+A-B-B-A and B-A-A-B groups, and only samples, windows and groups that have
+passed their checks enter it.
 
 Two builds ship from one RTL source. `bvr_vrc_6p` regulates one rail with six
 phases. `bvr_vrc_4p2` regulates a four-phase and a two-phase rail and
@@ -52,13 +53,13 @@ The block diagram below shows the units and the main paths between them.
 - 320-count period counter with 360/N interleaving kept through phase shed and add
 - 97.66 ps duty and dead-time resolution through 5-bit fine codes
 - 12 dead times from 0 to 20 ns, each with a floor register and a hard floor
-- Three-pole, two-zero compensator with 16-bit shadowed coefficients and anti-windup clamp
+- Three-pole, two-zero compensator with 16-bit shadowed coefficients, anti-windup clamp and a reset bank designed for each rail of each build
 - Range, median-of-three, stale and stuck checks on every ADC channel
 - Per-phase current sharing, cycle-by-cycle overcurrent, OV, UV and stage-fault response
-- Input power estimator with A-B-B-A windows and a running variance
-- Perturb-and-observe dead-time optimizer with load-band memory
+- Input power estimator with A-B-B-A and B-A-A-B groups, a random lead-in, group-wide flags, a load-contrast flag and a running variance
+- Perturb-and-observe dead-time optimizer with decisions pooled over group pairs, separate step limits for common mode and trim, and load-band memory
 - Shoot-through back-off charged to the cycle that flagged, floor raise, and a rail fault when the floor is already at 20 ns
-- Soft start from the output voltage of a charged rail, with the compensator preset to the matching duty
+- Soft start from the output voltage of a charged rail, with the compensator preset to the matching duty and REGULATE entered only on samples taken after switching began
 - Detection of a frozen error converter, phase shedding, and an APB4 register block with an interrupt and a C header
 
 ## 3 Registers
@@ -73,7 +74,7 @@ boundary, and reads return the written value.
 | Identification, control, status | 0x000-0x024 | ID, BUILD, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, FAULT0/1, COMMIT, CNT_CLEAR |
 | Loop and protection | 0x028-0x03C | PWM_CFG, COMP_CLAMP, PROT_OC, PROT_VOLT, SHARE, DT_CFG |
 | Front end | 0x044-0x048 | FE_ERR_CFG, FE_ERR_FROZEN |
-| Optimizer and estimator | 0x080-0x0B8 | OPT_CTRL, OPT_SETTLE, PE_CFG, PE_VAR_INIT, PE_LIMITS, LEARN_SEL, LEARN, OPT_STATUS, OPT_DECISIONS, PE_DP, PE_Z, PE_VAR_LO/HI, PE_STATUS, PHASE_STATE |
+| Optimizer and estimator | 0x080-0x0C8 | OPT_CTRL, OPT_SETTLE, PE_CFG, PE_VAR_INIT, PE_LIMITS, LEARN_SEL, LEARN, OPT_STATUS, OPT_DECISIONS, PE_DP, PE_Z, PE_VAR_LO/HI, PE_STATUS, PHASE_STATE, OPT_POOL, PE_CONTRAST, PE_SUM, PE_LOADC |
 | Rail r | 0x100 + 0x40r, +0x00-0x2C | VSET, SHED, SHED_THR, ERR_BAND, COEF01/23/45, COEF_SHIFT, BAND_THR01/2H, DUTY, IRAIL |
 | Front-end channel c | 0x180 + 4c, 0x1C0 + 4c | FE_RANGE, FE_CHAN for channels 0 to 9, numbered as REJ_CNT |
 | Dead times per phase | 0x200-0x25C | DT_LIVE, DT_CMD, FLOOR |
@@ -82,11 +83,13 @@ boundary, and reads return the written value.
 
 ## 4 Tools
 
-The flow needs Verilator 5.052, slang, Yosys with the `read_slang` front end,
-eqy, GNU make, git and Python 3.11 with SciPy and NumPy. `make synth` also
-needs the OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7 platform and
-OpenSTA. `.ci/run` checks for the tools, installs make, git and the Python
-packages where they are missing and then runs `make ci`.
+The flow needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with
+the `read_slang` front end, eqy, SymbiYosys with Yices and the Yosys ABC
+engines, GNU make, git and Python 3.11 with SciPy and NumPy. `make synth` and
+`make pnr` also need the OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7
+platform and OpenSTA, and `make gls` needs Icarus Verilog 13. `.ci/run` checks
+for the tools, installs make, git and the Python packages where they are
+missing and then runs `make ci`.
 
 ## 5 Build and Test
 
@@ -99,11 +102,15 @@ written under `build/`.
 |-----------|--------|-------|
 | `lint`    | Verilator `-Wall` with `lint/verilator_waivers.vlt`, and slang, on both builds. Any warning fails. | yes |
 | `elab`    | Yosys elaborates each build and fails on a latch, combinational loop, undriven or multiply driven net, or register initial value. One verdict line per build. | yes |
-| `test`    | Builds `tb_top` for both builds and every unit testbench, then runs every listed test. Builds and runs share the `JOBS` slots, and the work with the longest remaining path starts first, from `dv/tests/durations.txt`. Verdicts are written to `build/test/results.txt`. | yes |
+| `test`    | Builds `tb_top` for both builds and every unit testbench with line, branch and cover-point coverage, then runs every listed test. Builds and runs share the `JOBS` slots, and the work with the longest remaining path starts first, from `dv/tests/durations.txt`. Verdicts are written to `build/test/results.txt` and coverage data to `build/test/coverage`. The unit testbenches are also built without coverage for the mutant runs. | yes |
 | `mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL, rebuilds only the objects the change reached, and runs the row's tests until one fails. | yes |
-| `ci`      | Runs `lint`, `elab`, `test` and `mutants` in that order and stops at the first failure. The mutant baseline is taken from the passes of `test`. | yes |
-| `long`    | Runs the 1.5 s convergence runs, further seeds and the disturbance runs of `dv/tests/long/list.txt`. An empty list fails. A 1.5 s run takes about 100 minutes. | no |
+| `coverage` | Merges the data of `make test` with `verilator_coverage` and reports line and branch coverage of every RTL file, per unit and in total, against 90% in total and in every unit, with the exclusions of `dv/coverage/exclusions.txt`. Reports every cover point of `dv/checkers/bvr_cover_chk.sv` as hit or missed. Fails on a figure under target, a missed point not listed in `dv/coverage/known_misses.txt`, or missing or stale data. | yes |
+| `formal`  | Runs every SymbiYosys proof of `dv/formal` and prints one verdict line each with its engine, bound and time. A missing tool, an error, a time-out or a failed or undecided proof fails, unless the proof is listed in `dv/formal/known_failures.txt`. | yes |
+| `ci`      | Runs `lint`, `elab`, `test`, `mutants`, `coverage` and `formal` in that order and stops at the first failure. The mutant baseline is taken from the passes of `test`. | yes |
+| `long`    | Runs the 1.5 s convergence runs, further seeds and the disturbance runs of `dv/tests/long/list.txt`. An empty list fails. A 1.5 s run takes about 100 minutes on a quiet machine. | no |
 | `synth`   | Synthesizes both builds on ASAP7 with the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, times the netlist with OpenSTA at the slow corner (`syn/sta.tcl`) and prints one verdict line per build. Fails on a missing figure, an unconstrained port or negative slack. | no |
+| `pnr`     | Lays out every unit of `bvr_top` alone, in both builds, with the OpenROAD flow from the same `syn/config.mk` and `syn/constraints.sdc` (`UNIT` selects the module), then `syn/pnr_report.py` reads the reports of every layout. Fails on a missing report or line, an unparsed line, negative setup or hold slack at WC or BC, a router DRC violation or an unrouted net. | no |
+| `gls`     | Takes the netlists of `make synth`, runs `gls_regulate` on each in Verilator against the plant, and starts each from X in Icarus with the ASAP7 cell models to check that every output is known after reset. | no |
 | `clean`   | Removes `build/`. | no |
 
 The variables below can be set on the make command line.
@@ -112,10 +119,13 @@ The variables below can be set on the make command line.
 |-------------------|---------|---------|
 | `OUT`             | `build` | Output folder |
 | `JOBS`            | `nproc` | Parallel builds and test runs |
-| `TEST_TIMEOUT`    | 900     | Wall-clock limit of one test in seconds |
+| `TEST_TIMEOUT`    | 1800    | Wall-clock limit of one test in seconds |
+| `FORMAL_TIMEOUT`  | 900     | Wall-clock limit of one proof in seconds |
 | `LONG_TIMEOUT`    | 14400   | Wall-clock limit of one long run in seconds |
 | `MUTANT_BASELINE` | empty   | Results file of an earlier `make test` whose passes stand as the mutant baseline |
-| `SYNTH_CORES`     | 4       | Cores given to the OpenROAD flow |
+| `SYNTH_CORES`     | 4       | Cores given to the OpenROAD flow in `make synth` |
+| `PNR_UNITS`       | all     | Units laid out by `make pnr` |
+| `PNR_JOBS`, `PNR_CORES` | 2, 2 | Layouts run at once, and cores given to each |
 
 ### 5.2 Tests
 
@@ -137,9 +147,10 @@ for 20 ms and compare the plant's average input power over the hold with the
 plant's minimum over the dead-time grid. The full 1.5 s runs and further
 seeds are listed in `dv/tests/long/list.txt`, which `make test` does not
 read. `make long` runs that list. With `+OPT_REF` the optimizer reference
-model (`dv/models/bvr_opt_ref.sv`) predicts every group's A and B dead times
-from the input samples and compares them with the dead times measured at the
-gates.
+model (`dv/models/bvr_opt_ref.sv`) predicts every group's start, order, lead-in,
+flags, pooled sum and verdict and its A and B dead times from the input
+samples, and compares them with the observation points, the status registers
+and the dead times measured at the gates.
 
 The top-level testbench is compiled from `dv/tb/tb_top.sv` with `BVR_RAILS`
 defined as 1 or 2. A unit testbench has `tb_<unit>` as top and is compiled
@@ -165,6 +176,21 @@ eqy proves it equivalent to the original file (rows in `dv/mutants/proofs.txt`)
 or it is waived in `dv/mutants/waivers.txt`, which holds at most two rows. A mutant
 that does not build, times out or whose line is gone is not a kill and also
 fails the target.
+
+### 5.4 Proofs
+
+The proofs of `make formal` are listed below. Each harness in `dv/formal`
+uses immediate assertions, and each property is also a concurrent assertion
+in the bound checkers, which run in every test of `make test`.
+
+| Proof | Unit | Property | Engine and bound |
+|---|---|---|---|
+| `gate` | `bvr_dpwm_phase`, every input free | The two gates are never both on, both are low in reset, and every turn-on follows the other gate's last turn-off | smtbmc, unbounded (induction depth 4) |
+| `dead_time_held_fault` | two `bvr_dtopt_edge` feeding `bvr_dpwm_phase` | Floors at most 205, live values within [max(floor, hard floor), 205], every dead time at the gates at least max(floor, hard floor), through writes, back-offs, band loads, shed, crowbar and cut, with all-off held for at least two cycles | smtbmc, unbounded (depth 8) |
+| `dead_time_short_fault` | as above | The same with a one-cycle all-off | abc bmc3, bounded at depth 16, fails (section 7) |
+| `dtopt_move_six_phase`, `_four_two` | `bvr_dtopt`, every input free | One edge group per decision, every optimizer write inside the running group, a back-off only on the flagging phase | smtbmc, unbounded (depth 4) |
+| `offset_six_phase_0` to `_5`, `offset_four_two_0` to `_5` | `bvr_dpwm` | Three cycles after a phase-count change every active phase latches on round(rank x 10,240 / N) ticks, and every start from the first on-offset start stays on it | smtbmc, unbounded (depth 3) |
+| `apb_six_phase`, `_four_two` | `bvr_regs` | PREADY low and no access taken in reset, one register write per accepted write with a strobe, PSLVERR exactly for unmapped, misaligned and read-only accesses | smtbmc, unbounded (depth 3) |
 
 ## 6 Measured Results
 
