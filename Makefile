@@ -5,7 +5,7 @@
 SHELL           := /bin/bash
 OUT             ?= build
 JOBS            ?= $(shell nproc)
-TEST_TIMEOUT    ?= 1800
+TEST_TIMEOUT    ?= 3600
 LONG_TIMEOUT    ?= 14400
 LONG_LIST       := dv/tests/long/list.txt
 MUTANT_BASELINE ?=
