@@ -288,12 +288,12 @@ that follows.
        after an error sample taken while it is enabled. When that sample
        shows the output falling by two codes or more over one slot, the
        preset is the full duty without the DT_LH correction. The rail
-       current is zero at every start, so it cannot set the preset. Soft
-       start runs at reduced gain, so the output still falls to 0.666 V,
-       and the reset bank's integrator winds up in the dip and carries the
-       output to 0.847 V after REGULATE. That remains open.
-     - ``6p start_heavy_charged`` (known failure, 0.6656 V lowest before
-       REGULATE, 0.7999 to 0.8468 V from REGULATE, no cut),
+       current is zero at every start, so it cannot set the preset. With
+       the six-phase reset bank the output stays within 30 mV from REGULATE
+       on. Soft start runs at reduced gain, so the output still falls to
+       0.668 V before REGULATE, and that remains open.
+     - ``6p start_heavy_charged`` (0.6678 V lowest before REGULATE,
+       0.7965 to 0.8267 V from REGULATE, no cut),
        ``4p2 start_heavy_charged_a`` (0.6805 V, then 0.7942 to 0.8232 V)
        and ``_b`` (0.7152 V, then 0.7929 to 0.8175 V),
        ``unit-seqopt seq_exit``, ``unit-seqopt seq_track``,
