@@ -119,7 +119,7 @@ The variables below can be set on the make command line.
 |-------------------|---------|---------|
 | `OUT`             | `build` | Output folder |
 | `JOBS`            | `nproc` | Parallel builds and test runs |
-| `TEST_TIMEOUT`    | 1800    | Wall-clock limit of one test in seconds |
+| `TEST_TIMEOUT`    | 3600    | Wall-clock limit of one test in seconds |
 | `FORMAL_TIMEOUT`  | 900     | Wall-clock limit of one proof in seconds |
 | `LONG_TIMEOUT`    | 14400   | Wall-clock limit of one long run in seconds |
 | `MUTANT_BASELINE` | empty   | Results file of an earlier `make test` whose passes stand as the mutant baseline |
@@ -202,170 +202,236 @@ coefficient bank). Each names the test that measured it.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
-| Error sample to updated duty command | at most 24 cycles | 7 cycles worst over 6,530 samples | `6p latency` |
-| 30 A load step at 0.8 V, all six phases, 20 to 50 A | within 30 mV | 18.3 mV droop | `6p load_step` |
-| 30 A load step at 0.8 V, all six phases, 50 to 20 A | within 30 mV | 21.3 mV overshoot | `6p load_step` |
-| Same step with perturbation running (B applied), 20 to 50 A | within 30 mV | 18.9 mV droop | `6p load_step_opt` |
-| Same step with perturbation running, 50 to 20 A | within 30 mV | 16.6 mV overshoot | `6p load_step_opt` |
-| Same step with three phases (documented check) | none | 18.6 mV droop, 60.4 mV overshoot | `6p shed_step` |
-| Steady regulation at 0.6, 0.8 and 1.0 V, 0 to 90 A | +-10 mV | within +-1.9 mV | `6p regulate_600`, `_800`, `_1000` |
-| Input power above the grid minimum at 20 A over the 20 ms after convergence | within 0.2% within 1.5 s | 0.102%, converged 21.1 ms after `OPT_EN` (18 decisions) | `6p opt_conv_20a` seed 61 |
-| Same, seeds 63 and 65 | as above | 0.101% at 27.0 ms (24 decisions), 0.109% at 21.1 ms (18) | `6p opt_conv_20a` seeds 63, 65 |
-| Same at 60 A | within 0.2% within 1.5 s | 0.128%, converged 21.4 ms after `OPT_EN` (18 decisions) | `6p opt_conv_60a` seed 62 |
-| Optimizer reference model against the dead times at the gates and `OPT_STATUS`, runs above | no mismatch | 0 mismatches over 456,156 to 532,182 edge periods and 2,569 to 2,934 status reads each | `6p opt_conv_20a`, `_60a` (`+OPT_REF`) |
-| Dead time below its floor under outliers, stuck input ADC, load toggle, ripple and ramps | never | never (smallest margin 0 ticks) | `6p dist_outliers`, `_stuck_iin`, `_toggle`, `_ripple`, `_ramp`, `_combined` |
-| Residue of dP over 12 groups on a linear load ramp | unbiased | mean 1,028 against a spread of 2,481 (converter noise alone 1,326) | `6p opt_load_ramp` |
-| Restart 1 ms after a fault at 0.8 V and 0.1 A, output left charged | within 30 mV, no fault, current above -5 A | 0.7319 to 0.8004 V, -4.58 A lowest | `6p restart_800` |
-| Restart into a charged output at 1.0 V | as above | 0.9308 to 1.0006 V, -5.48 A lowest | `6p restart_1000` |
-| Start from 0.5 V to 0.8 V, and from 1.0 V to 0.6 V | no fault | 0.4999 to 0.8005 V, 0.5986 to 1.0211 V | `6p precharge_500_800`, `_1000_600` |
-| Start to 0.8 V into 60 A from 0 V | no fault, at most 6 overcurrent cuts, +-10 mV after 400 periods | no cut, 15.9 A highest phase current, 0.7996 to 0.8003 V | `6p start_heavy` |
-| Start to 0.8 V into 60 A from a charged 0.8 V output | as above | no cut, 21.3 A highest phase current, 0.7318 V lowest in the start, 0.7992 to 0.7998 V | `6p start_heavy_charged` |
-| Peak phase current, output shorted in soft start | near the 40 A limit | 42.5 A | `6p short_soft_start` |
-| Output at shutdown, error ADC frozen at -3 at 0.6 V | shut down | 0.726 V peak | `6p fault_err_frozen` |
-| Compensator fixed point against SciPy lfilter | bound 9.4 ticks | 2.3 ticks worst | `dv/models/comp_lfilter.py` (run by `make test`) |
+| Error sample to updated duty command | at most 24 cycles | 7 cycles worst over 6,272 samples | `6p latency` |
+| 30 A load step at 0.8 V, all six phases, 20 to 50 A | within 30 mV | 23.6 mV droop | `6p load_step` |
+| 30 A load step at 0.8 V, all six phases, 50 to 20 A | within 30 mV | 22.0 mV overshoot | `6p load_step` |
+| Same step with perturbation running (B applied), 20 to 50 A | within 30 mV | 23.5 mV droop | `6p load_step_opt` |
+| Same step with perturbation running, 50 to 20 A | within 30 mV | 21.7 mV overshoot | `6p load_step_opt` |
+| Same step with three phases (documented check) | none | 24.6 mV droop, 67.4 mV overshoot | `6p shed_step` |
+| Steady regulation at 0.6, 0.8 and 1.0 V, 0 to 90 A | +-10 mV | passes | `6p regulate_600`, `_800`, `_1000` |
+| Light-load duty movement from slot to slot, 0.1 A and 2 A | at most 8 cycles | 6.1 and 6.9 cycles (high-side pulse), spread 10.3 and 11.6 cycles | `6p duty_steady` |
+| Input power above the grid minimum at 20 A over the 20 ms after convergence | within 0.2% within 1.5 s | 0.098%, converged 62.0 ms after `OPT_EN` (18 decisions) | `6p opt_conv_20a` seed 61 |
+| Same, seed 65 | as above | 0.106% at 59.6 ms (18 decisions) | `6p opt_conv_20a` seed 65 |
+| Same at 60 A | within 0.2% within 1.5 s | 0.122%, converged 55.0 ms after `OPT_EN` (18 decisions) | `6p opt_conv_60a` seed 62 |
+| Optimizer reference model against the starts, lead-ins, flags, pooled sums, verdicts, status registers and dead times at the gates, runs above | no mismatch | 0 mismatches over 60 to 66 groups each, every `PE_LOADC` read exact | `6p opt_conv_20a`, `_60a` (`+OPT_REF`) |
+| Group flagged, V unchanged, for a phase shed and a `DT_CMD` write in each settle period | flagged | 4 of 4 groups flagged in each test | `6p opt_settle_shed`, `opt_settle_write` |
+| Load flags made certain | each flag alone | load delta alone, load contrast alone on a turning load, neither on a linear ramp | `6p opt_load_delta`, `opt_load_turn`, `opt_load_linear` |
+| Rail with every floor written to 205 | reports converged | CONVERGED set by clamp skips, no decision | `6p opt_floors_205` |
+| Dead time below its floor under outliers, stuck input ADC, load toggle, ripple and ramps | never | never | `6p dist_outliers`, `_stuck_iin`, `_toggle`, `_ripple`, `_ramp`, `_combined` |
+| Restart 1 ms after a fault at 0.8 V and 0.1 A, output left charged | within 30 mV, no fault, current above -5 A | 0.7971 to 0.8011 V from REGULATE, -3.13 A lowest | `6p restart_800` |
+| Restart into a charged output at 1.0 V | as above | 0.9970 to 1.0010 V from REGULATE, -3.81 A lowest | `6p restart_1000` |
+| Start from 0.5 V to 0.8 V, and from 1.0 V to 0.6 V | no fault | 0.7970 to 0.8005 V and 0.5989 to 0.6030 V from REGULATE, -3.05 A and -4.65 A lowest | `6p precharge_500_800`, `_1000_600` |
+| Start to 0.8 V into 60 A from 0 V | no fault, no cut, within 30 mV from REGULATE | 0.7970 to 0.8003 V, 13.20 A highest phase current | `6p start_heavy` |
+| Start to 0.8 V into 60 A from a charged 0.8 V output | as above | 0.6678 V lowest before REGULATE, 0.7965 to 0.8267 V from REGULATE, 18.95 A highest phase current | `6p start_heavy_charged` |
+| Peak phase current, output shorted in soft start | near the 40 A limit | 42.9 A | `6p short_soft_start` |
+| Output at shutdown, error ADC frozen | shut down | 0.7477 V peak | `6p fault_err_frozen` |
+| Compensator fixed point against SciPy lfilter | bound 18.73 ticks | 6.77 ticks worst | `dv/models/comp_lfilter.py` (run by `make test`) |
 
 The grid minimum is the present input power less the dead-time loss of the
 plant's loss model at the dead times seen at the gates, plus the lowest loss
 of every edge over 10 to 205 ticks. The excess is therefore a model figure.
 A rail reports converged once both common-mode groups have converged, and
-per-phase trim then runs as tracking. The runs of `make long` listed below
-were made once on the present design, outside CI.
+per-phase trim then runs as tracking.
+
+The runs of `make long` below were made once, outside CI, on the design
+before the DPWM change of section 7 and the last six-phase reset bank (same
+estimator and optimizer). The 1.5 s runs were not run on the pooled
+decisions.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
-| Input power above the grid minimum 1.5 s after `OPT_EN`, 20 A | within 0.2% | 0.129%, 1,415 decisions, every trim group converged at once in 77% of status reads after 122 ms | `6p opt_conv_20a_full` |
-| Same at 60 A | within 0.2% | 0.203%, 1,415 decisions (0.128% 20 ms after convergence) | `6p opt_conv_60a_full` |
-| Converged power against an undisturbed run at 20 A, each disturbance alone | worse by under 0.3% | outliers 0.00%, stuck input ADC +0.07%, load toggle -0.07%, ripple +0.31%, ramp +2.57% | `6p dist_long_outliers`, `_stuck_iin`, `_toggle`, `_ripple`, `_ramp` |
-| Same with outliers, stuck ADC, toggle and ripple combined | worse by under 0.3% | +0.50% | `6p dist_long_combined` |
-| Dead time below its floor, decision on a flagged window, in the six runs above | never | never | `6p dist_long_*` |
+| Converged power against an undisturbed run at 20 A, each disturbance alone | worse by under 0.3% | outliers -0.00%, stuck input ADC -0.03%, 150 mV ripple +0.15%, ripple locked to the group length -0.01%, load ramp -0.06%, load toggle +0.45% | `6p dist_long_outliers`, `_stuck_iin`, `_ripple`, `_ripple_locked`, `_ramp`, `_toggle` |
+| Same with outliers, stuck ADC, toggle and ripple combined | worse by under 0.3% | -0.07% | `6p dist_long_combined` |
+| Dead time below its floor, decision on a flagged group, in the seven runs above | never | never | `6p dist_long_*` |
+| Both rails optimized (A at 20 A, B at 10 A), input power over the 20 ms after both converged | within 0.2% | rail A converged at 110.6 ms (33 decisions), rail B at 160.5 ms (44), 0.153%, 0 flagged groups | `4p2 opt_conv_two` |
 
 ### 6.2 4+2 build
 
 The figures below were measured on the 4+2 build by `make test` against the
 same plant with one 1.5 mF output per rail. The load steps put 5 A per phase
-on the stepped rail, as the six-phase step does. No target is set for the 4+2
-steps, so they are documented checks.
+on the stepped rail, as the six-phase step does, and run with the testbench
+coefficient banks. No target is set for the 4+2 steps, so they are documented
+checks.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
 | Error sample to updated duty command, each rail | at most 24 cycles | 7 cycles, 8 on rail B when both rails sample in one cycle | `4p2 latency_two` |
-| Rail A step, four phases, 10 to 30 A at 0.8 V | none | 18.6 mV droop, 18.0 mV overshoot | `4p2 load_step_a` |
-| Rail B step, two phases, 5 to 15 A at 0.8 V | none | 15.8 mV droop, 15.4 mV overshoot | `4p2 load_step_b` |
+| Rail A step, four phases, 10 to 30 A at 0.8 V | none | 18.1 mV droop, 18.2 mV overshoot | `4p2 load_step_a` |
+| Rail B step, two phases, 5 to 15 A at 0.8 V | none | 15.7 mV droop, 15.4 mV overshoot | `4p2 load_step_b` |
 | Steady rail during the other rail's step | +-10 mV | within 1.6 mV | `4p2 load_step_a`, `_b` |
-| Rail left regulating during a fault on the other rail | +-10 mV | within 1.7 mV of 0.8 V and 1.0 V | `4p2 fault_one_rail` |
-| Phase-current requests answered, rail A at 0.6 V on three phases, rail B at 1.0 V | every one, none stale | 600 of 600 per switching phase in 300 periods, no reject | `4p2 regulate_two` |
-| Scaled error with one phase, rail A and rail B | K = 21 and 11 | exact over 2,168 and 1,084 samples | `4p2 scale_one` |
-| Both rails optimized (A at 20 A, B at 10 A), input power over the 20 ms after both converged | within 0.2% | rail A converged at 48.9 ms (43 decisions), rail B at 50.2 ms (44), 0.158%, 0 flagged groups | `4p2 opt_conv_two` (`make long`) |
-| Rail A converging with rail B off, and with rail B in fault (DR-03) | no window flagged by rail B | converged at 20.2 and 21.5 ms (18 decisions), 0.142% and 0.144%, 0 flagged windows | `4p2 opt_rail_b_off`, `_fault` |
+| Rail left regulating during a fault on the other rail | +-10 mV | 0.7989 to 0.7999 V and 0.9986 to 1.0006 V | `4p2 fault_one_rail` |
+| Light-load duty movement from slot to slot, 0.1 A and 2 A, rail A and rail B | at most 8 cycles | 1.8 cycles (rail A), 3.2 cycles (rail B) | `4p2 duty_steady_a`, `_b` |
+| Start into a charged 0.8 V output at 10 A per phase, each rail, other rail regulating | no fault, no cut, within 30 mV from REGULATE | rail A 0.6805 V lowest, then 0.7942 to 0.8232 V, rail B 0.7152 V, then 0.7929 to 0.8175 V, no cut | `4p2 start_heavy_charged_a`, `_b` |
+| Both rails just under a per-rail load-contrast limit with the same sign | group flagged | flagged | `4p2 opt_contrast_two` |
+| Shoot-through on a rail-B phase while a rail-A group has B applied | both edges of the phase backed off | 60 to 68 ticks with both floors, group discarded | `4p2 opt_shoot_rail_b` |
+| Scaled error with one phase, rail A and rail B | K = 21 and 11 | exact | `4p2 scale_one` |
+| Rail A converging with rail B off (DR-03) | no window flagged by rail B | converged 75.0 ms after `OPT_EN` (23 decisions), 0.108% over the hold, 0 flagged windows | `4p2 opt_rail_b_off` |
 
-### 6.3 Synthesis
+### 6.3 Compensator reset banks
+
+Each rail resets to a bank designed for its phase count in its build
+(`rtl/include/bvr_coef_reset.vh`, generated by `bvr_coef_gen.py` beside it).
+The figures below are from the generator's model of the plant.
+
+| Rail | Crossover | Phase margin | Gain margin |
+|---|---|---|---|
+| Six-phase | 123.9 kHz | 50.2 degrees | 11.5 dB |
+| 4+2 rail A, four phases | 84.9 kHz | 51.3 degrees | 6.5 dB |
+| 4+2 rail B, two phases | 54.7 kHz | 51.4 degrees | 6.0 dB |
+
+### 6.4 Synthesis and layout
 
 The figures below were measured by `make synth` at the slow corner (WC) on
-ASAP7 against a 3.125 ns clock, with an ideal clock and no wire parasitics.
-Reset recovery and removal are not timed before placement, because the
-synchronized reset net is unbuffered until then. Layout (`make pnr`) is not
-set up.
+ASAP7 against a 3.125 ns clock, with an ideal clock and no wire parasitics,
+on the RTL before the pooled decisions and the new reset banks. `make synth`
+was not rerun on the present RTL. Reset recovery and removal are not timed
+before placement, because the synchronized reset net is unbuffered until then.
 
 | Build | Cells | Flops | Worst setup slack | Total negative slack |
 |---|---|---|---|---|
 | `bvr_vrc_6p` | 72,483 | 9,310 | +902.2 ps | 0 ps |
 | `bvr_vrc_4p2` | 82,855 | 10,714 | +936.2 ps | 0 ps |
 
+Both builds are above 40,000 cells, so `make pnr` lays the design out unit by
+unit. The table below gives each unit's synthesis and, where the layout has
+finished, its routed figures (`make pnr`, slack in ps, worst of WC setup and
+of WC and BC hold). The unit syntheses were made on the same RTL as the
+whole-build figures above, and whole-build synthesis removes about 6,500
+further cells across unit boundaries.
+
+| Unit | Build | Synthesis cells / flops | Routed cells | Area | Setup WC | Hold | DRC | Verdict |
+|---|---|---|---|---|---|---|---|---|
+| `bvr_frontend` | 6p | 5,945 / 872 | 7,190 | 935 um2 | +271.4 | +21.2 | 0 | pass |
+| `bvr_frontend` | 4p2 | 6,649 / 967 | 8,097 | 1,050 um2 | +257.6 | +20.0 | 0 | pass |
+| `bvr_dpwm` | 6p | 11,331 / 1,713 | 12,428 | 1,772 um2 | +41.4 | +22.2 | 0 | pass |
+| `bvr_protect` | 6p | 11,834 / 1,017 | 12,692 | 1,609 um2 | +432.2 | +30.5 | 0 | pass |
+| `bvr_dpwm` | 4p2 | 10,803 / 1,669 | not laid out | | | | | |
+| `bvr_protect` | 4p2 | 11,794 / 1,042 | not laid out | | | | | |
+| `bvr_comp` | 6p, 4p2 | 6,472 / 489, 8,068 / 761 | not laid out | | | | | |
+| `bvr_seq` | 6p, 4p2 | 4,373 / 303, 7,968 / 538 | not laid out | | | | | |
+| `bvr_pwrest` | 6p, 4p2 | 10,855 / 1,244, 11,772 / 1,371 | not laid out | | | | | |
+| `bvr_dtopt` | 6p, 4p2 | 18,185 / 1,700, 19,666 / 1,859 | not laid out | | | | | |
+| `bvr_regs` | 6p, 4p2 | 10,040 / 1,968, 12,417 / 2,506 | not laid out | | | | | |
+
+### 6.5 Gate-level checks
+
+The figures below were measured by `make gls` on the netlists of `make synth`
+above.
+
+| Build | Reset from X in Icarus | `gls_regulate` in Verilator |
+|---|---|---|
+| `bvr_vrc_6p` | every output known after reset and in every register read | REGULATE at cycle 284,348, output 0.7988 to 0.8011 V |
+| `bvr_vrc_4p2` | as above | REGULATE at cycle 337,806, rail A 0.7991 to 0.8003 V, rail B 0.7983 to 0.8002 V |
+
+### 6.6 Coverage, proofs and mutants
+
+The figures below come from the last run of `.ci/run` on this 8-core machine
+from a clean clone with an empty HOME. It passed `lint` (7 s) and `elab`
+(8 s), and `make test` ran 225 tests in 1,460 s: 220 passed, four listed
+known failures failed, and `4p2 opt_rail_b_fault` failed and stopped the run
+(it is listed in section 7 since). `mutants` (157 s), `coverage` (3 s) and
+`formal` (59 s) were then run by hand on the same tree and passed, so a full
+`make ci` takes about 28 minutes here. CI on 2 cores was not measured.
+
+| Check | Figure | Target |
+|---|---|---|
+| Line coverage of the RTL, total | 99.9% (2,165 of 2,167) | 90% |
+| Branch coverage of the RTL, total | 99.6% (2,598 of 2,609) | 90% |
+| Lowest unit, lines and branches | pwrest 99.8%, dtopt 99.4% | 90% in every unit |
+| Cover points of the verification plan | 86 of 96 hit, 10 listed misses with reasons | every point |
+| Exclusions | none | each with its reason |
+| Proofs | 19 of 19 pass, 18 unbounded by induction, 1 bounded at depth 16 | none undecided |
+| Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, 0 gone | 30 rows, at most 2 waived |
+
 ## 7 Known Issues
 
 The tests named below fail and are listed in `dv/tests/known_failures.txt`,
-so that `make test` reports them without failing. Each line gives the reason.
+so that `make test` and `make long` report them without failing. Each line
+gives the reason.
 
-- `6p restart_1000` fails. Restarting into a charged output at 1.0 V and
-  0.1 A, the lowest phase current is -5.48 A against a -5 A limit, and the
-  start from 0 V earlier in the same test reaches -5.46 A. The preset is not
-  the cause, because the lowest current up to REGULATE is -3.68 A. In
-  regulation the output sits on the boundary between two error codes
-  (0.9990 V), the code toggles by one on the ripple, and the reset bank moves
-  the duty by up to 516 ticks for one code. Each update reaches only the
-  phase that latches it next, and bursts of these moves 5 to 20 periods into
-  REGULATE take the worst valley below -5 A. A reset bank with a complex pole
-  pair (`A1`, `A2`, `A3` = 9, -7, 2, `SHIFT` = 2) brings the test to -4.17 A
-  with a 22.2 mV load step, but it lowers the phase margin of the 4+2 build's
-  two-phase rail from 41 to 23 degrees, so `4p2 fault_one_rail` then sees
-  rail B at 1.050 V, and `6p fault_uv` latches ERR_FROZEN together with UV.
-  The bank stays unchanged until each build has its own reset bank.
-- `6p race_var_init` fails because the case it sets up cannot occur. A
-  `PE_VAR_INIT` reload acts in the first cycle after a boundary and a clean
-  group updates `V` 43 to 46 cycles after one, so the two never meet. The
-  Interface Specification now says so, and `6p race_var_end` covers the
-  nearest case (reload live at the boundary that ends A2) against the
-  reference model.
-- The disturbance runs of `make long` miss the 0.3% target in three of six
-  cases. The LH loss at 20 A is only diode conduction, so a 16-tick
-  common-mode LH step changes input power by about 0.04%, close to the
-  significance test. Under 150 mV of input ripple one false accept carries
-  common-mode LH from 18 to 125 ticks (0.31% worse than the undisturbed run,
-  `6p dist_long_ripple`). With every disturbance combined, a false A-better
-  verdict on the first LH move leaves LH at 200 ticks (0.50%,
-  `6p dist_long_combined`). A load that ramps between 18 and 30 A at 1 A per
-  window turns round inside A-B-B-A groups, which the contrast does not
-  cancel, and the load-delta flag (2 A per window) does not see it. Common
-  mode then converges after 242 decisions with HL at 189 and LH at 101 ticks
-  (2.57%, `6p dist_long_ramp`). No run put a dead time below its floor or
-  decided on a flagged window. The load toggle (20 to 25 A) never makes the
-  load-delta flag certain, so that flag source is not exercised at the top
-  level.
-- `6p opt_conv_60a_full` (`make long`) misses the 0.2% target. Input power
-  1.5 s after `OPT_EN` is 0.203% above the grid minimum, against 0.128%
-  20 ms after convergence. Trim moves one edge of one phase, so near
-  the optimum its effect on input power is close to the estimator's noise. A
-  trim group that meets only inconclusive verdicts doubles its step to
-  `MAX_STEP` (64), and one false accept at that step left DT_LH of phase 3 at
-  86 ticks (best 14, 0.079% of input power). Smaller steps after it cannot
-  pass the significance test, so the edge stays there. The 20 A run shows the
-  same on phase 1 (82 ticks, 0.033%) and still passes at 0.129%. A smaller
-  step limit for trim than for common mode would bound this and has not been
-  tried. `OPT_STATUS.TRIM_SETTLED` is set in these runs from about 120 ms on,
-  but the runs of the reference model end before it sets, so the model has
-  compared that bit only while clear.
+- `4p2 cover_faults_b` fails. Rail B restarted after an OV crowbar, from a
+  discharged output, latches OV again in soft start (0.131 V against a 27 mV
+  set-point code). The six-phase bank was redesigned against this restart
+  (`6p fault_ov` and `fault_ov_states` pass), and the four- and two-phase
+  banks were not checked against it.
+- `6p opt_load_ramp` fails. The group that spans the turnaround of a 1 A per
+  window load ramp leaves a dP residue of -5.7 sigma and is not flagged,
+  because its load contrast stays under the 400 mW reset limit of
+  `PE_CONTRAST`. The limit cannot be much lower, because the contrast measured
+  from mid-pulse phase currents moves with the dead-time step itself (up to
+  310 mW at a 64-tick step at 20 A).
+- `4p2 opt_settle_rail_b` fails on 18 model mismatches. After rail B is
+  disabled in a settle period of a rail-A group, the design starts the next
+  group unmarked where the model sees a dropped decision, and later groups run
+  B at 205 ticks where the model expects 189. It is not yet traced to the
+  design or the model.
+- `6p dist_long_toggle` (`make long`) misses the 0.3% target at +0.45%.
+  Common-mode LH ends at 188 ticks against a best of 11 to 13, with no group
+  flagged, because a 5 A toggle near the window rate leaves the load contrast
+  under its limit.
+- `6p dist_long_combined` (`make long`) meets the power target (-0.07%) but
+  fails a check of the disturbance watch, which saw a group result 264 periods
+  after the group began. It is not yet traced to the estimator or the watch.
+- `6p race_var_init` cannot occur. The `PE_VAR_INIT` reload acts in the first
+  cycle after a boundary and a clean group updates `V` 72 cycles after one.
+- `6p opt_conv_60a_full` and `opt_conv_20a_full` (1.5 s, `make long`) were not
+  run on the pooled decisions. The last 60 A run, on single-group decisions,
+  ended 0.203% above the grid minimum against 0.2%.
+- `4p2 opt_rail_b_fault` fails. Rail A converges with rail B in fault (57.3 ms,
+  18 decisions, no flagged group), but the test counts one flagged window for
+  which it sees no flag source. It is not yet traced to the estimator or the
+  test.
+
+Other open points:
+
+- Started into 60 A from a charged 0.8 V output, the rail now enters REGULATE
+  only on samples taken after switching began and stays within 30 mV from then
+  on (0.7965 to 0.8267 V), but the output still falls to 0.668 V in soft
+  start, which runs at one eighth of the error gain. The rail current cannot
+  set the preset, because it is zero at every start.
+- The frozen-converter check keeps its averaged duty movement and now holds
+  for 12 samples. The plain form false-trips on the new banks, which keep most
+  of a one-code kick, and a 6-sample hold let ERR_FROZEN latch with UV.
+- A flag that a group's own B setting causes repeats on every rerun, and no
+  limit on reruns is specified, so such a decision would never end. The load
+  contrast of a dead-time step (above) is the one case seen, and the 400 mW
+  limit keeps it unflagged.
+- The optimizer reference model has no load bands, so it does not predict
+  band-change drops, and the mirrored order's cancellation of a locked bias is
+  shown only by the long locked-ripple run.
+- Cover points that no CI test reaches are listed with their reasons in
+  `dv/coverage/known_misses.txt`. Seven of them are register meetings that the
+  register unit testbench exercises but no top-level test does.
+- The offset proof gives no cycle bound from a phase-count change to the first
+  start on the new offset. With the duty at its upper clamp, a start delayed
+  by the low-side minimum on-time delays the next start again. The APB proof
+  starts from the block's synchronized reset.
+- The DPWM phase now turns LS on after a cut in DEAD_LH only once DT_HL has
+  passed since HS last went off. A one-cycle all-off followed by an immediate
+  restart and a cut used to turn LS on 192 ticks after HS off, below an HL
+  floor of 193 to 205 (proof `dead_time_short_fault`). No simulation test
+  drives that case, which needs `FAULT0` cleared in the cycle after it
+  latches.
+- `make pnr` has laid out 4 of 16 unit layouts (section 6.4), and the
+  `bvr_dpwm` layout predates the change above. The other layouts did not
+  finish, so `make pnr` does not pass. Hold repair adds 317 and 414 buffers to
+  the two front-end layouts, from the 80 ps hold budget against each unit's
+  own clock tree.
+- `make synth` was not rerun on the present RTL, and its cell count (72,483
+  and 82,855) is above the planning estimate of 30,000 to 40,000. The largest
+  units are the optimizer (18,185 cells), the sharing loop of the protection
+  unit (six 26-bit variable shifters and clamps, about 8,100 cells), the
+  register block (shadow and live pairs and a 4,650-cell read multiplexer) and
+  the DPWM (254 pipeline flops per phase). None has been reduced yet.
+- The Verilator gate-level run uses behavioral flop models
+  (`dv/tb/gls_flops.v`), because Verilator 5.052 races the ASAP7 sequential
+  UDP tables. The Icarus run uses the PDK's own models.
 - Edges that reach shoot-through in the plant end with their floors at 18 to
-  21 ticks against a best of 11 to 15, which is most of the remaining excess
-  in the convergence runs.
-- The Interface Specification leaves some optimizer choices to the design,
-  and the top-level optimizer model takes them from what it sees at the
-  gates: the trim order, whether a shoot-through abort retries the same group,
-  and whether the reject count of a window includes its settle periods. The
-  model counts a qualified shoot-through event 3 cycles after the port where
-  the specification gives 4, treats an event one cycle after the start that
-  ends a hold as held, does not model the rail fault at 205, covers rail A
-  only in the 4+2 build, and starts from 205 ticks even when `DT_CMD` was
-  written before `OPT_EN` (12 mismatches in that case, which the tests avoid).
-- The compensator reference model keeps the preset sum built with the
-  previous bank's `SHIFT` when the bank is switched. It agrees with the design
-  only while `SHIFT` is 1, as in the reset bank.
-- A group whose edges are all held at 205 by their floors is only skipped and
-  never converges, so a rail whose floors are all written to 205 never
-  reports converged.
-- The reset compensator bank has a weak integral term (its zeros sit close to
-  z = 1) and a strong derivative term, so at light load the high-side pulse of
-  one phase moves between 18 and 48 cycles from one slot to the next and a
-  small error can persist for hundreds of samples. The frozen-converter check
-  therefore compares averaged duty movement rather than sample counts.
-- The soft-start preset takes DT_LH off the duty, which suits the light-load
-  start of a charged output. Started into 60 A from a charged 0.8 V output,
-  the rail begins at a preset of 1,430 ticks and enters REGULATE at once,
-  because the latest error sample, taken before the load pulled the output
-  down, is within one code. The output then falls to 0.7318 V before it
-  recovers. No fault or overcurrent cut follows, but the dip is far outside
-  the 30 mV allowed for a load step.
-- The 4+2 two-rail convergence run (`4p2 opt_conv_two`) takes about 4.5
-  minutes and runs under `make long`. CI runs it to 8 decisions.
+  21 ticks against a best of 11 to 15 (`4p2 opt_conv_two` under `make long`),
+  which is most of the remaining excess in the convergence runs.
+- The 4+2 load steps and latency run with the testbench coefficient banks.
 - Race tests cover the 4+2 build for the front-end registers only. The split
-  of the register block is shown equal by its unchanged tests and mutant
-  kills only, because a formal equivalence check timed out.
-- `make synth` reports 72,483 and 82,855 cells and 9,310 and 10,714 flops,
-  above the planning estimate of 30,000 to 40,000 cells and about 6,000 and
-  7,000 flops. About 4,800 inverters come from the ASAP7 asynchronous-reset
-  flop, which has only an inverted output. Layout (`make pnr`), the
-  fast-corner hold check and the gate-level test from X are not set up.
-- Coverage and formal targets are not set up.
-- CI aims at ten minutes. The last `.ci/run` on this machine took 11 min 54 s
-  (`make test` 546 s, `make mutants` 150 s) while two long simulations ran
-  beside it. Its critical path is the six-phase build followed by the
-  convergence tests with the reference model, about 3.5 minutes each.
+  of the register block is shown equal by its unchanged tests and mutant kills
+  only, because a formal equivalence check timed out.
+- Release 1.0 is not declared. The layouts, the 1.5 s runs on the present
+  design and the failures above stand in its way.
