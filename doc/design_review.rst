@@ -420,7 +420,9 @@ model.
      - ``unit-pwrest pwrest_flags`` (phase count, ``DT_CMD`` write and error
        band in each of the four settles), ``unit-pwrest pwrest_rails`` (rail
        B disabled in W3's settle), ``6p opt_settle_shed``, ``6p
-       opt_settle_write`` and ``4p2 opt_settle_rail_b`` (model)
+       opt_settle_write`` and ``4p2 opt_settle_rail_b`` (model; the last
+       flags every group but fails on model mismatches after the disable,
+       a known failure)
    * - DR-30
      - A group of W + G = 300 periods is three 2.5 kHz ripple cycles long, so
        a repeat sees the ripple at nearly the same phase and a locked bias
