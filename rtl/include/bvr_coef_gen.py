@@ -197,18 +197,49 @@ def candidates(rail, crossovers):
 
 
 # -----------------------------------------------------------------------------
-# Load step, phases averaged over each clock cycle
+# Switched rail, phases averaged over each clock cycle
+# -----------------------------------------------------------------------------
+def rail_timing(phases):
+    offsets = [int(round(k * TICKS / phases)) for k in range(phases)]
+    starts = [offset // 32 for offset in offsets]
+    slot_of_request = {(start - ERR_ADV) % PERIOD_CYC: k for k, start in enumerate(starts)}
+    return offsets, starts, slot_of_request
+
+
+READY_CYC = ADC_CYC + FE_CYC + COMP_CYC
+DUTY_MAX = TICKS - 2 * DT_TICKS - (32 + MIN_PULSE)
+
+
+def comp_update(coef, shift, e, errors, outputs):
+    total = int(coef[0] * e + coef[1] * errors[0] + coef[2] * errors[1]
+                + coef[3] * outputs[0] + coef[4] * outputs[1] + coef[5] * outputs[2])
+    return min(max(total >> shift, UMIN * 256), UMAX * 256)
+
+
+def switch_phases(c, duty, offsets, starts, hs_begin, hs_end, current, v_out):
+    """Latches each phase's pulse and steps its inductor over clock cycle c."""
+    for k in range(len(current)):
+        if (c + LATCH_CYC - starts[k]) % PERIOD_CYC == 0:
+            d = min(max(duty, 32 + MIN_PULSE), DUTY_MAX)
+            begin = (c + LATCH_CYC) * 32 + offsets[k] % 32 + DT_TICKS
+            hs_begin[k], hs_end[k] = begin, begin + d
+    tick0 = 32 * c
+    for k in range(len(current)):
+        on = 0
+        if hs_begin[k] is not None:
+            on = max(0, min(hs_end[k], tick0 + 32) - max(hs_begin[k], tick0))
+        current[k] += (VIN * on / 32.0 - v_out) / L_PHASE * T_CLK
+
+
+# -----------------------------------------------------------------------------
+# Load step
 # -----------------------------------------------------------------------------
 def load_step(rail, bank, loads, t_up=60e-6, t_down=160e-6, t_end=260e-6):
     phases = rail.phases
     i_low, i_high = loads
     cycles = int(round(t_end / T_CLK))
     up, down = int(round(t_up / T_CLK)), int(round(t_down / T_CLK))
-    offsets = [int(round(k * TICKS / phases)) for k in range(phases)]
-    starts = [offset // 32 for offset in offsets]
-    slot_of_request = {(start - ERR_ADV) % PERIOD_CYC: k for k, start in enumerate(starts)}
-    ready = ADC_CYC + FE_CYC + COMP_CYC
-    dmax = TICKS - 2 * DT_TICKS - (32 + MIN_PULSE)
+    offsets, starts, slot_of_request = rail_timing(phases)
 
     coef = np.array(bank[0:6], dtype=np.int64)
     u_ss = int(round(VOUT / VIN * TICKS * U_PER_TICK))
@@ -229,30 +260,16 @@ def load_step(rail, bank, loads, t_up=60e-6, t_down=160e-6, t_end=260e-6):
         # error sample and its update
         if (c % PERIOD_CYC) in slot_of_request:
             code = int(np.clip(np.round((v_out - VOUT) / ERR_LSB), -128, 127))
-            queue.append((c + ready, code * ERR_SCALE))
+            queue.append((c + READY_CYC, code * ERR_SCALE))
         while queue and queue[0][0] == c:
             e = queue.pop(0)[1]
-            total = int(coef[0] * e + coef[1] * errors[0] + coef[2] * errors[1]
-                        + coef[3] * outputs[0] + coef[4] * outputs[1] + coef[5] * outputs[2])
-            u = min(max(total >> bank[6], UMIN * 256), UMAX * 256)
+            u = comp_update(coef, bank[6], e, errors, outputs)
             errors = [e, errors[0]]
             outputs = [u, outputs[0], outputs[1]]
             duty = u >> 8
 
-        # latch and schedule each phase
-        for k in range(phases):
-            if (c + LATCH_CYC - starts[k]) % PERIOD_CYC == 0:
-                d = min(max(duty, 32 + MIN_PULSE), dmax)
-                begin = (c + LATCH_CYC) * 32 + offsets[k] % 32 + DT_TICKS
-                hs_begin[k], hs_end[k] = begin, begin + d
-
-        # inductors and capacitor
-        tick0 = 32 * c
-        for k in range(phases):
-            on = 0
-            if hs_begin[k] is not None:
-                on = max(0, min(hs_end[k], tick0 + 32) - max(hs_begin[k], tick0))
-            current[k] += (VIN * on / 32.0 - v_out) / L_PHASE * T_CLK
+        # phases, inductors and capacitor
+        switch_phases(c, duty, offsets, starts, hs_begin, hs_end, current, v_out)
         v_cap += (sum(current) - load) / C_OUT * T_CLK
     return np.max(np.abs(trace[up:] - VOUT))
 
@@ -262,11 +279,7 @@ def restart_overshoot(rail, bank):
     RESTART_DIP below it, at the soft-start gain and UMIN."""
     phases = rail.phases
     cycles = RESTART_PERIODS * PERIOD_CYC
-    offsets = [int(round(k * TICKS / phases)) for k in range(phases)]
-    starts = [offset // 32 for offset in offsets]
-    slot_of_request = {(start - ERR_ADV) % PERIOD_CYC: k for k, start in enumerate(starts)}
-    ready = ADC_CYC + FE_CYC + COMP_CYC
-    dmax = TICKS - 2 * DT_TICKS - (32 + MIN_PULSE)
+    offsets, starts, slot_of_request = rail_timing(phases)
     soft_shift = int(round(np.log2(1.0 / SOFT_GAIN)))
 
     coef = np.array(bank[0:6], dtype=np.int64)
@@ -291,32 +304,21 @@ def restart_overshoot(rail, bank):
         # error sample at the soft-start gain, first update from the preset
         if (c % PERIOD_CYC) in slot_of_request:
             code = int(np.clip(np.round((v_out - v_set) / ERR_LSB), -128, 127))
-            queue.append((c + ready, (code * ERR_SCALE) >> soft_shift))
+            queue.append((c + READY_CYC, (code * ERR_SCALE) >> soft_shift))
         while queue and queue[0][0] == c:
             e = queue.pop(0)[1]
             if first:
+                # Preset history: the first update is B0 e on top of the preset
                 total = int(coef[0] * e + (u_preset << bank[6]))
+                u = min(max(total >> bank[6], UMIN * 256), UMAX * 256)
                 first = False
             else:
-                total = int(coef[0] * e + coef[1] * errors[0] + coef[2] * errors[1]
-                            + coef[3] * outputs[0] + coef[4] * outputs[1] + coef[5] * outputs[2])
-            u = min(max(total >> bank[6], UMIN * 256), UMAX * 256)
+                u = comp_update(coef, bank[6], e, errors, outputs)
             errors = [e, errors[0]]
             outputs = [u, outputs[0], outputs[1]]
             duty = u >> 8
 
-        for k in range(phases):
-            if (c + LATCH_CYC - starts[k]) % PERIOD_CYC == 0:
-                d = min(max(duty, 32 + MIN_PULSE), dmax)
-                begin = (c + LATCH_CYC) * 32 + offsets[k] % 32 + DT_TICKS
-                hs_begin[k], hs_end[k] = begin, begin + d
-
-        tick0 = 32 * c
-        for k in range(phases):
-            on = 0
-            if hs_begin[k] is not None:
-                on = max(0, min(hs_end[k], tick0 + 32) - max(hs_begin[k], tick0))
-            current[k] += (VIN * on / 32.0 - v_out) / L_PHASE * T_CLK
+        switch_phases(c, duty, offsets, starts, hs_begin, hs_end, current, v_out)
         v_cap += sum(current) / C_OUT * T_CLK
     return worst
 
