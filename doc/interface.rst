@@ -873,9 +873,10 @@ runs per-phase trim, with each switching edge as its own group in turn, and
 trim then keeps running as tracking. Trim takes the rail's switching edges in
 the order of their number (``2p`` for LH and ``2p + 1`` for HL of phase ``p``),
 starting from the lowest after the rail's group state is reset, and after each
-decision or clamp skip it goes on to the next switching edge of the rail,
-wrapping. In the 4+2 build the regulating rails take turns, one decision or
-clamp skip each, and a rail that is OFF or in FAULT gets no turn.
+decision, clamp skip or drop at the rerun limit (section 11.2) it goes on to
+the next switching edge of the rail, wrapping. In the 4+2 build the regulating
+rails take turns, one decision, clamp skip or drop at the rerun limit each,
+and a rail that is OFF or in FAULT gets no turn.
 
 At the start of a decision the group's A is its live values, and its B setting
 is A moved by one step in the current direction (the first direction is
@@ -887,16 +888,60 @@ at 205, the group is marked converged. A clamp skip is not a decision.
 
 A decision runs pairs of estimator groups on the same A and B. The first group
 of each pair has order 0 (A-B-B-A) and the second order 1 (B-A-A-B). Only the
-first start of a decision is marked first, so the rerun of a flagged first
-group is not marked and counts in ``GROUPS``. A flagged group is run again in
-the same order. When a pair completes (section 10.3), a passing test ends the
-decision with its verdict, and an inconclusive test ends it as inconclusive
-once ``PAIRS`` pairs have completed (``PAIRS`` as live when the pair completes,
-0 acting as 1). Otherwise the next pair starts. The optimizer issues each start
-5 cycles after a period boundary at which it is idle and not frozen (section
-11.2) and the estimator is not busy, so the next group of a decision follows
-the previous result at the first such boundary. An accepted move lands at the
-first boundary after the result that ends the decision.
+first start of a decision is marked first, so a rerun (section 11.2) is not
+marked and counts in ``GROUPS``. When a pair completes (section 10.3), a
+passing test ends the decision with its verdict, and an inconclusive test ends
+it as inconclusive once the decision's pool limit of pairs has completed.
+Otherwise the next pair starts. The optimizer issues each start 5 cycles after
+a period boundary at which it is idle and not frozen (section 11.2) and the
+estimator is not busy, so the next group of a decision follows the previous
+result at the first such boundary. An accepted move lands at the first
+boundary after the result that ends the decision.
+
+The pool limit is set by the decision as below. ``PAIRS``, ``PAIRS_MAX`` and
+``MAX_STEP`` are taken as live in the result cycle that completes the pair,
+``PAIRS`` and ``MAX_STEP`` with 0 acting as 1, and the step is the decision's
+own (``bvr_opt_step``). A ``PAIRS_MAX`` below ``PAIRS`` acts as ``PAIRS``.
+
+===================================================  ==========================
+Decision                                             Pool limit in pairs
+===================================================  ==========================
+Common mode with its step at or above ``MAX_STEP``   The larger of ``PAIRS``
+                                                     and ``PAIRS_MAX``
+Common mode below ``MAX_STEP``, and every trim       ``PAIRS``
+decision
+===================================================  ==========================
+
+A step can lie above ``MAX_STEP`` only after ``MAX_STEP`` has been lowered.
+In a clean run a common-mode step at the maximum moves input power by several
+times the noise of one pair, so the first pair decides and the longer pool
+costs nothing. Under a disturbance that raises the noise, the longer pool
+keeps an inconclusive verdict at the largest step, which counts as a reversal,
+from being taken on too little evidence. Trim starts at its maximum step and
+its moves are small, so a longer pool there would only slow tracking.
+
+Every start carries the group's rail, edge type and summed dead-time
+difference on the side-band signals below. They are valid in the start cycle
+and keep their values through the group's result or abort.
+
+=========================  =====  =============================================
+Signal                     Bits   Meaning
+=========================  =====  =============================================
+``bvr_opt_group_rail``     1      Rail of the group, 0 in the six-phase build
+``bvr_opt_group_type``     1      0 for LH edges, 1 for HL edges
+``bvr_opt_group_delta``    12     Sum over the group's edges of ``B - A`` in
+                                  ticks, two's complement
+=========================  =====  =============================================
+
+A common-mode group has the type of its edges, and a trim group that of its
+one edge (HL for an odd edge number). The delta is formed from the decision's
+A and B after the clamp, so for edges ``e`` of the group it is the sum of
+``B_e - A_e``, and every group of a decision carries the same value. It is
+negative for a shorter step. For example, a common-mode HL group of six
+phases at 205 ticks with a step of 16 towards shorter has ``B = 189`` on every
+edge and a delta of -96, and with every HL floor at 200 the clamp gives
+``B = 200`` and a delta of -30. Live values lie in [10, 205], so the magnitude
+is at most 6 x 195 = 1,170.
 
 The step, the direction and convergence follow the decisions, by the rules
 below. Common-mode groups step up to ``MAX_STEP`` and trim groups up to
@@ -944,16 +989,98 @@ signal is a sixth of a common-mode move and its verdicts sit close to the
 noise. ``OPT_STATUS.TRIM_SETTLED`` shows the rail in trim with every switching
 edge's group converged at once, and it can drop again during tracking.
 
-11.2 Freeze, abort and drop
+Each pooled test after a pair is one more look at the same data, so tests
+beyond the ``PAIRS``-th pair of a decision use a raised ``k``. The test after
+the ``j``-th clean pair uses ``K`` for ``j <= PAIRS`` and ``K x T / 16``
+beyond, with ``T`` the entry ``j - PAIRS`` of the constant table below (section
+10.3 applies it). Entries run from 0 to 15, and looks beyond entry 15 use
+entry 15. The table is ``BVR_LOOK_K`` in ``rtl/include/bvr_look.vh``, written
+by ``rtl/include/bvr_look_gen.py``.
+
+=========  =====  ========
+Entry      T      Factor
+=========  =====  ========
+0          16     1.0
+1 to 15    23     1.4375
+=========  =====  ========
+
+The table keeps the false-verdict rate of an eight-pair decision close to that
+of a two-pair one at the reset values (``PAIRS`` = 2, ``K`` = 48, so
+``k`` = 3). Under the null hypothesis every clean pair adds an independent
+normal term of variance ``2 sigma^2`` to ``S``, and ``max(V, V_D)`` is taken
+at its expectation ``5 sigma^2``. The test after pair ``j`` then holds when a
+random walk with unit normal steps lies beyond ``k_j sqrt(j)``. The generator
+computes the probability that any look holds by recursive numerical
+integration of the walk's density over the region in which no earlier look
+has held, with no sampling. Two looks at ``k`` = 3 give 0.492%, and eight looks
+at a fixed ``k`` = 3 give 1.27%. The first two looks already spend the whole
+two-look rate, so every finite factor adds a little and exact equality is out
+of reach. The generator takes one factor for every look beyond ``PAIRS``, the
+smallest on the grid of 1/16 that keeps the eight-look rate within 1% of the
+two-look rate, and 23/16 gives 0.496%.
+
+11.2 Freeze, rerun and drop
 ---------------------------
 
 While the estimator's current window is flagged, the optimizer holds A and
 starts no new group until one window has closed clean. B is not applied while
 frozen, and a B already applied is replaced by A at the next boundary. The
-group is then flagged and run again as part of the same decision.
+group is then flagged and run again as a rerun of the same decision.
 
-A decision is dropped, with no verdict and no move, by the events below. A
-group that is running (from its accepted start to its result) is aborted
+A flagged result is run again within its decision, and the decision keeps the
+clean pairs it has. A result with ``bvr_pe_group_flag`` set reruns that group
+in its own order. A result with ``bvr_pe_pair_flag`` set (the pair test of
+section 10.3 flagged the pair) reruns the whole pair, starting again from its
+order-0 group, and adds no pair to the decision. Either counts as one rerun.
+The rerun count of a decision starts at 0 with its first start. A flagged
+result that finds the count below ``RERUNS`` (as live in the result cycle)
+adds one to it and is run again. A flagged result that finds it at ``RERUNS``
+drops the decision at the rerun limit, so a decision runs at most ``RERUNS``
+reruns, and with ``RERUNS`` = 0 its first flagged result drops it. A flag
+caused by the group's own B setting would otherwise repeat on every rerun and
+the decision would never end.
+
+The table below gives what a drop at the rerun limit does to the rail, next to
+a decision that ends with a verdict.
+
+================  ==============================  ==============================
+Item              Drop at the rerun limit         Decision with a verdict
+================  ==============================  ==============================
+Dead times        A stays live, nothing learned   Per the table of section 11.1
+Step              Halves, down to 1               Per the table of section 11.1
+Direction         Unchanged                       Per the table of section 11.1
+Convergence       ``CONV_R`` count, first         Per section 11.1
+                  reversal, last accept and
+                  converged mark unchanged
+Turn              Passes, as after a decision     Passes
+Counters          ``DROPS`` + 1                   ``OPT_DECISIONS`` + 1
+Stall count       + 1                             Cleared, with ``STALLED``
+================  ==============================  ==============================
+
+A group whose first decision is dropped keeps the direction shorter and takes
+half its first step at its next decision. The next start after a drop is a new
+decision and is marked first. ``DROPS`` (``bvr_opt_drops``, read in
+``OPT_DECISIONS``) counts drops at the rerun limit from reset and saturates at
+65,535, and ``CNT_CLEAR`` leaves it unchanged.
+
+Each rail keeps a count of its drops at the rerun limit in a row, 8 bits wide
+and saturating at 255. A drop adds one to the count of its rail and sets the
+rail's ``STALLED`` bit (``bvr_opt_stalled``, ``OPT_STATUS.STALLED``) when the
+count it leaves is ``CONV_R`` or more, with ``CONV_R`` as live at the drop.
+A decision of the rail that ends with a verdict (B better, A better or
+inconclusive) clears the count and the bit, and so does a reset of the rail's
+group state (table below). Clamp skips and the drops of the table below leave
+both unchanged. ``STALLED`` does not stop the rail: the optimizer goes on
+trying, at A between groups, and no dead time moves without a verdict. A rise
+of any ``STALLED`` bit sets ``IRQ_STATUS.STALLED`` (section 12).
+``OPT_DECISIONS``, ``DROPS`` and the ``STALLED`` bits take the values of a
+decision or a drop in the second cycle after its result cycle
+(``bvr_pe_verdict_vld``). A reset of the group state clears the count and the
+bit in the cycle after its boundary, and wins over a drop that ends in the
+same cycle.
+
+A decision is also dropped, with no verdict and no move, by the events below.
+A group that is running (from its accepted start to its result) is aborted
 (``bvr_opt_group_abort``) and A restored at the boundary of the event. A drop
 between two groups of a decision gives no abort pulse, and the next start is
 marked first. ``OPT_EN`` goes live at a boundary and is seen from the next
@@ -966,17 +1093,19 @@ Event                                               Group state of the rail
 ==================================================  ===========================
 ``OPT_EN`` cleared, rail leaving REGULATE, or a     Reset (start step,
 band change of the rail                             direction shorter, common
-                                                    mode from HL)
+                                                    mode from HL, stall count
+                                                    and ``STALLED`` cleared)
 Shoot-through event that is not held (section 9),   Kept, so the next decision
 on any phase                                        runs the same group
 ``DT_CMD`` or ``FLOOR`` write to a phase with an    Kept, so the next decision
 edge in the group, loaded at a boundary             runs the same group
 ==================================================  ===========================
 
-A dropped decision does not pass the turn to the other rail. Its next decision
-starts from the live values as they stand after the event, with the estimator's
-pooled sum cleared by the first mark. A write to a phase outside the group only
-flags the running group, which is then run again.
+A decision dropped by one of these events does not pass the turn to the other
+rail, adds nothing to ``DROPS`` and leaves the stall count unchanged. Its next
+decision starts from the live values as they stand after the event, with the
+estimator's pooled sum cleared by the first mark. A write to a phase outside
+the group only flags the running group, which is then run again as a rerun.
 
 12. Registers
 =============
