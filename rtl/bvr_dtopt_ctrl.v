@@ -16,6 +16,8 @@ module bvr_dtopt_ctrl #(
     input wire [ 7:0] step_max_i,
     input wire [ 7:0] trim_max_i,
     input wire [ 3:0] pairs_i,
+    input wire [ 3:0] pairs_max_i,
+    input wire [ 3:0] reruns_i,
     input wire [ 7:0] conv_count_i,
 
     // Rails and store
@@ -38,6 +40,7 @@ module bvr_dtopt_ctrl #(
     input wire       pe_result_i,
     input wire       pe_group_flag_i,
     input wire       pe_pair_done_i,
+    input wire       pe_pair_flag_i,
     input wire [1:0] pe_verdict_i,
 
     // Moves into the store
@@ -54,10 +57,15 @@ module bvr_dtopt_ctrl #(
     output wire             group_order_o,
     output wire             group_first_o,
     output wire             group_abort_o,
+    output wire             group_rail_o,
+    output wire             group_type_o,
+    output wire [     11:0] group_delta_o,
     output wire             decided_o,
     output wire [RAILS-1:0] converged_o,
     output wire [RAILS-1:0] trim_settled_o,
+    output wire [RAILS-1:0] stalled_o,
     output wire [     15:0] decisions_o,
+    output wire [     15:0] drops_o,
     output wire [      4:0] group_o,
     output wire [      7:0] step_o
 );
@@ -77,6 +85,10 @@ module bvr_dtopt_ctrl #(
   localparam integer SETTLE_W = 16;
   localparam integer COUNT_W = 16;
   localparam integer PAIR_W = 4;
+  localparam integer RERUN_W = 4;
+  localparam integer STALL_W = 8;
+  localparam integer DIFF_W = DT_W + 1;
+  localparam integer DELTA_W = 12;
 
   localparam [DT_W-1:0] DT_MAX = BVR_DT_MAX[DT_W-1:0];
   localparam [DT_W-1:0] HARD_FLOOR = BVR_DT_HARD_FLOOR[DT_W-1:0];
@@ -96,14 +108,16 @@ module bvr_dtopt_ctrl #(
   localparam [1:0] VERDICT_B = 2'd1;
   localparam [1:0] VERDICT_A = 2'd2;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_SELECT = 3'd1;
-  localparam [2:0] ST_PREP = 3'd2;
-  localparam [2:0] ST_CHECK = 3'd3;
-  localparam [2:0] ST_RUN = 3'd4;
-  localparam [2:0] ST_DECIDE = 3'd5;
-  localparam [2:0] ST_LOAD = 3'd6;
-  localparam [2:0] ST_WAIT = 3'd7;
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_SELECT = 4'd1;
+  localparam [STATE_W-1:0] ST_PREP = 4'd2;
+  localparam [STATE_W-1:0] ST_CHECK = 4'd3;
+  localparam [STATE_W-1:0] ST_RUN = 4'd4;
+  localparam [STATE_W-1:0] ST_DECIDE = 4'd5;
+  localparam [STATE_W-1:0] ST_LOAD = 4'd6;
+  localparam [STATE_W-1:0] ST_WAIT = 4'd7;
+  localparam [STATE_W-1:0] ST_DROP = 4'd8;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -176,6 +190,7 @@ module bvr_dtopt_ctrl #(
   wire [STEP_W-1:0] common_limit = (step_max_i == 8'd0) ? 8'd1 : step_max_i;
   wire [STEP_W-1:0] trim_limit = (trim_max_i == 8'd0) ? 8'd1 : trim_max_i;
   wire [PAIR_W-1:0] pair_limit = (pairs_i == 4'd0) ? 4'd1 : pairs_i;
+  wire [PAIR_W-1:0] long_limit = (pairs_max_i > pair_limit) ? pairs_max_i : pair_limit;
 
   reg [SETTLE_W-1:0] settle_q[0:RAILS-1];
   reg [RAILS-1:0] regulate;
@@ -251,7 +266,7 @@ module bvr_dtopt_ctrl #(
   reg turn_q;
 
   // Group in hand
-  reg [2:0] state_q;
+  reg [STATE_W-1:0] state_q;
   reg rail_q;
   reg [SLOT_W-1:0] slot_q;
   reg [EDGE_W-1:0] edge_q;
@@ -276,14 +291,23 @@ module bvr_dtopt_ctrl #(
   reg order_q;
   reg first_q;
   reg [PAIR_W-1:0] pairs_q;
+  reg [RERUN_W-1:0] reruns_q;
+  reg [DELTA_W-1:0] delta_q;
   reg held_q;
   reg [COUNT_W-1:0] decisions_q;
+  reg [COUNT_W-1:0] drops_q;
   reg [RAILS-1:0] trim_settled_q;
+  reg [STALL_W-1:0] stall_count_q[0:RAILS-1];
+  reg [RAILS-1:0] stalled_q;
 
   // Trim groups have their own largest step
   wire is_trim = (slot_q >= TRIM_BASE);
   wire [STEP_W-1:0] step_limit = is_trim ? trim_limit : common_limit;
   wire [STEP_W-1:0] step_fresh = (is_trim && step_first > trim_limit) ? trim_limit : step_first;
+
+  // Common mode at its largest step pools up to PAIRS_MAX pairs
+  wire long_pool = !is_trim && (step_cur_q >= common_limit);
+  wire [PAIR_W-1:0] pool_limit = long_pool ? long_limit : pair_limit;
 
   // ===========================================================================
   // Selection
@@ -334,7 +358,31 @@ module bvr_dtopt_ctrl #(
   // to A and a clamp skip only happens at a decision's first group.
   wire              skip = (state_q == ST_CHECK) && !(|moving);
   wire              decided = (state_q == ST_DECIDE);
-  wire              group_done = skip || decided;
+  wire              dropped = (state_q == ST_DROP);
+  wire              group_done = skip || decided || dropped;
+
+  // ===========================================================================
+  // Summed B - A of the group, formed with the start
+  // ===========================================================================
+  // Non-member edges hold B equal to A, so the six edges of the group's type
+  // are enough. The sum is a three-level tree to keep the check cycle short.
+  wire              group_type = code_q[0];
+  reg  [DIFF_W-1:0] edge_diff[0:5];
+  reg  [DELTA_W-1:0] diff_pair[0:2];
+  wire [DELTA_W-1:0] delta_next = diff_pair[0] + diff_pair[1] + diff_pair[2];
+
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < 6; p = p + 1) begin
+      edge_diff[p] = {1'b0, b_q[(2*p+group_type)*DT_W+:DT_W]} -
+          {1'b0, a_q[(2*p+group_type)*DT_W+:DT_W]};
+    end
+    for (p = 0; p < 3; p = p + 1) begin
+      diff_pair[p] = {{(DELTA_W - DIFF_W) {edge_diff[2*p][DIFF_W-1]}}, edge_diff[2*p]} +
+          {{(DELTA_W - DIFF_W) {edge_diff[2*p+1][DIFF_W-1]}}, edge_diff[2*p+1]};
+    end
+  end
 
   // ===========================================================================
   // Decision arithmetic for the group in hand
@@ -359,6 +407,9 @@ module bvr_dtopt_ctrl #(
       // Clamp skip: reverse only
       new_down  = ~down_cur_q;
       new_moved = 1'b0;
+    end else if (dropped) begin
+      // Rerun limit: smaller step, no reversal, convergence count kept
+      new_step = (step_cur_q > 8'd1) ? {1'b0, step_cur_q[STEP_W-1:1]} : 8'd1;
     end else if (verdict_q == VERDICT_B) begin
       if (moved_cur_q) new_step = double_step(step_cur_q, step_limit);
       new_moved = 1'b1;
@@ -378,6 +429,7 @@ module bvr_dtopt_ctrl #(
     end
     // A group clamped both ways has nowhere left to go
     if (skip) new_conv = conv_q[slot_q] || held_q;
+    else if (dropped) new_conv = conv_q[slot_q];
     else new_conv = new_counting && (new_run >= conv_count_i);
   end
 
@@ -401,7 +453,8 @@ module bvr_dtopt_ctrl #(
   wire drop_now = !enable_i || (period_i && ((|shoot_i) || (|(sw_edges & member_q)) ||
       (RAILS > 1 ? band_load_i[rail_q] : band_load_i[0]) ||
       !(RAILS > 1 ? regulate[rail_q] : regulate[0])));
-  wire last_pair = (pairs_q + 1'b1) >= pair_limit;
+  wire last_pair = (pairs_q + 1'b1) >= pool_limit;
+  wire result_flag = pe_group_flag_i || pe_pair_flag_i;
 
   // Boundary moves
   reg [EDGES-1:0] opt_wr;
@@ -456,6 +509,8 @@ module bvr_dtopt_ctrl #(
       order_q        <= 1'b0;
       first_q        <= 1'b0;
       pairs_q        <= {PAIR_W{1'b0}};
+      reruns_q       <= {RERUN_W{1'b0}};
+      delta_q        <= {DELTA_W{1'b0}};
     end else begin
       start_q <= 1'b0;
       abort_q <= 1'b0;
@@ -501,14 +556,16 @@ module bvr_dtopt_ctrl #(
         end
 
         ST_CHECK: begin
+          delta_q <= delta_next;
           if (|moving) begin
             start_q <= 1'b1;
             first_q <= !open_q;
             state_q <= ST_RUN;
             if (!open_q) begin
               open_q  <= 1'b1;
-              order_q <= 1'b0;
-              pairs_q <= {PAIR_W{1'b0}};
+              order_q  <= 1'b0;
+              pairs_q  <= {PAIR_W{1'b0}};
+              reruns_q <= {RERUN_W{1'b0}};
             end
           end else begin
             state_q <= ST_IDLE;
@@ -526,15 +583,26 @@ module bvr_dtopt_ctrl #(
               else if (pe_apply_a_i || frozen) in_b_q <= {EDGES{1'b0}};
             end
 
-            // A flagged group runs again in the same order
+            // A flagged group runs again in its own order and a flagged
+            // pair from its first group, up to RERUNS times
             if (pe_result_i) begin
-              if (!pe_group_flag_i) order_q <= ~order_q;
-              if (pe_pair_done_i) pairs_q <= pairs_q + 1'b1;
-              if (pe_pair_done_i && (pe_verdict_i != 2'd0 || last_pair)) begin
-                verdict_q <= pe_verdict_i;
-                state_q   <= ST_DECIDE;
+              if (result_flag) begin
+                if (pe_pair_flag_i) order_q <= 1'b0;
+                if (reruns_q >= reruns_i) begin
+                  state_q <= ST_DROP;
+                end else begin
+                  reruns_q <= reruns_q + 1'b1;
+                  state_q  <= ST_WAIT;
+                end
               end else begin
-                state_q <= ST_WAIT;
+                order_q <= ~order_q;
+                if (pe_pair_done_i) pairs_q <= pairs_q + 1'b1;
+                if (pe_pair_done_i && (pe_verdict_i != 2'd0 || last_pair)) begin
+                  verdict_q <= pe_verdict_i;
+                  state_q   <= ST_DECIDE;
+                end else begin
+                  state_q <= ST_WAIT;
+                end
               end
             end
           end
@@ -554,6 +622,11 @@ module bvr_dtopt_ctrl #(
           accept_pend_q <= (verdict_q == VERDICT_B);
           open_q        <= 1'b0;
           state_q       <= ST_IDLE;
+        end
+
+        ST_DROP: begin
+          open_q  <= 1'b0;
+          state_q <= ST_IDLE;
         end
 
         default: state_q <= ST_IDLE;
@@ -599,7 +672,7 @@ module bvr_dtopt_ctrl #(
         if (RAILS > 1) turn_q <= ~rail_q;
         if (common_q[rail_q]) begin
           cm_hl_q[rail_q] <= ~cm_hl_q[rail_q];
-          if (new_conv && conv_q[slot_q^1]) common_q[rail_q] <= 1'b0;
+          if (!dropped && new_conv && conv_q[slot_q^1]) common_q[rail_q] <= 1'b0;
         end else begin
           trim_ptr_q[rail_q] <= next_edge(edge_q);
         end
@@ -632,13 +705,45 @@ module bvr_dtopt_ctrl #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decisions_q <= {COUNT_W{1'b0}};
+      drops_q <= {COUNT_W{1'b0}};
       trim_settled_q <= {RAILS{1'b0}};
     end else begin
       if (decided && decisions_q != {COUNT_W{1'b1}}) decisions_q <= decisions_q + 1'b1;
+      if (dropped && drops_q != {COUNT_W{1'b1}}) drops_q <= drops_q + 1'b1;
       for (rail_status = 0; rail_status < RAILS; rail_status = rail_status + 1) begin
         trim_settled_q[rail_status] <= !common_q[rail_status] &&
             (&(trim_conv | ~(active_q & rail_edges(rail_status[0])))) &&
             (|(active_q & rail_edges(rail_status[0])));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drops in a row per rail
+  // ---------------------------------------------------------------------------
+  integer rail_stall;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (rail_stall = 0; rail_stall < RAILS; rail_stall = rail_stall + 1) begin
+        stall_count_q[rail_stall] <= {STALL_W{1'b0}};
+      end
+      stalled_q <= {RAILS{1'b0}};
+    end else begin
+      for (rail_stall = 0; rail_stall < RAILS; rail_stall = rail_stall + 1) begin : stall_rail
+        reg [STALL_W-1:0] count_next;
+        count_next = (stall_count_q[rail_stall] == {STALL_W{1'b1}}) ? stall_count_q[rail_stall] :
+            stall_count_q[rail_stall] + 1'b1;
+        if (reinit[rail_stall]) begin
+          stall_count_q[rail_stall] <= {STALL_W{1'b0}};
+          stalled_q[rail_stall]     <= 1'b0;
+        end else if (dropped && rail_q == rail_stall[0]) begin
+          stall_count_q[rail_stall] <= count_next;
+          if (count_next >= conv_count_i) stalled_q[rail_stall] <= 1'b1;
+        end else if (decided && rail_q == rail_stall[0]) begin
+          stall_count_q[rail_stall] <= {STALL_W{1'b0}};
+          stalled_q[rail_stall]     <= 1'b0;
+        end
       end
     end
   end
@@ -657,10 +762,15 @@ module bvr_dtopt_ctrl #(
   assign group_order_o  = order_q;
   assign group_first_o  = first_q;
   assign group_abort_o  = abort_q;
+  assign group_rail_o   = rail_q;
+  assign group_type_o   = group_type;
+  assign group_delta_o  = delta_q;
   assign decided_o      = decided;
   assign converged_o    = ~common_q;
   assign trim_settled_o = trim_settled_q;
+  assign stalled_o      = stalled_q;
   assign decisions_o    = decisions_q;
+  assign drops_o        = drops_q;
   assign group_o        = code_q;
   assign step_o         = step_cur_q;
 

@@ -52,6 +52,8 @@ module dtopt_harness
   logic [        7:0] step_max;
   logic [        7:0] trim_max;
   logic [        3:0] pairs;
+  logic [        3:0] pairs_max;
+  logic [        3:0] reruns;
   logic [        7:0] conv_r;
   logic [        4:0] learn_sel;
   logic               pe_busy;
@@ -63,6 +65,7 @@ module dtopt_harness
   logic               pe_verdict_vld;
   logic               pe_group_flag;
   logic               pe_pair_done;
+  logic               pe_pair_flag;
   logic [        1:0] pe_verdict;
 
   logic [       47:0] opt_dt_lh;
@@ -75,9 +78,14 @@ module dtopt_harness
   logic               group_order;
   logic               group_first;
   logic               group_abort;
+  logic               group_rail;
+  logic               group_type;
+  logic [       11:0] group_delta;
   logic [  RAILS-1:0] converged;
   logic [  RAILS-1:0] trim_settled;
+  logic [  RAILS-1:0] stalled;
   logic [       15:0] decisions;
+  logic [       15:0] drops;
   logic [       17:0] learn_data;
   logic [        4:0] group_code;
   logic [        7:0] group_step;
@@ -111,6 +119,8 @@ module dtopt_harness
       .bvr_regs_opt_step_max_i(step_max),
       .bvr_regs_opt_trim_step_max_i(trim_max),
       .bvr_regs_opt_pairs_i   (pairs),
+      .bvr_regs_opt_pairs_max_i(pairs_max),
+      .bvr_regs_opt_reruns_i  (reruns),
       .bvr_regs_opt_conv_i    (conv_r),
       .bvr_regs_learn_sel_i   (learn_sel),
       .bvr_pe_busy_i          (pe_busy),
@@ -122,6 +132,7 @@ module dtopt_harness
       .bvr_pe_verdict_vld_i   (pe_verdict_vld),
       .bvr_pe_group_flag_i    (pe_group_flag),
       .bvr_pe_pair_done_i     (pe_pair_done),
+      .bvr_pe_pair_flag_i     (pe_pair_flag),
       .bvr_pe_verdict_i       (pe_verdict),
       .bvr_opt_dt_lh_o        (opt_dt_lh),
       .bvr_opt_dt_hl_o        (opt_dt_hl),
@@ -133,9 +144,14 @@ module dtopt_harness
       .bvr_opt_group_order_o  (group_order),
       .bvr_opt_group_first_o  (group_first),
       .bvr_opt_group_abort_o  (group_abort),
+      .bvr_opt_group_rail_o   (group_rail),
+      .bvr_opt_group_type_o   (group_type),
+      .bvr_opt_group_delta_o  (group_delta),
       .bvr_opt_converged_o    (converged),
       .bvr_opt_trim_settled_o (trim_settled),
+      .bvr_opt_stalled_o      (stalled),
       .bvr_opt_decisions_o    (decisions),
+      .bvr_opt_drops_o        (drops),
       .bvr_opt_learn_o        (learn_data),
       .bvr_opt_group_o        (group_code),
       .bvr_opt_step_o         (group_step)
@@ -158,6 +174,8 @@ module dtopt_harness
   dtopt_model model;
 
   int        lead_max;
+  int        cfg_pairs_max;
+  int        cfg_reruns;
   bit        flag_groups[$];
 
   // Logs. The start lists hold the first group of each decision, and the
@@ -261,6 +279,7 @@ module dtopt_harness
       pe_verdict      = 0;
       pe_group_flag   = 0;
       pe_pair_done    = 0;
+      pe_pair_flag    = 0;
       pe_busy         = 0;
       lead            = 0;
       pool_sum        = 0;
@@ -511,6 +530,8 @@ module dtopt_harness
     step_max   = 8'(cfg.step_max);
     trim_max   = 8'(cfg.trim_max);
     pairs      = 4'(cfg.pairs);
+    pairs_max  = 4'(cfg_pairs_max);
+    reruns     = 4'(cfg_reruns);
     conv_r     = 8'(cfg.conv_r);
 
     cfg.period      = period;
@@ -646,6 +667,8 @@ module dtopt_harness
     loss_margin = 0;
     noise_pct   = 0;
     lead_max    = 3;
+    cfg_pairs_max = 0;
+    cfg_reruns    = 15;
     flat_low    = 0;
     flat_high   = 0;
   endtask
