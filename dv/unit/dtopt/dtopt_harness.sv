@@ -174,9 +174,10 @@ module dtopt_harness
   dtopt_model model;
 
   int        lead_max;
-  int        cfg_pairs_max;
-  int        cfg_reruns;
   bit        flag_groups[$];
+  bit        flag_pairs[$];
+  int        flag_code;
+  bit        flag_all;
 
   // Logs. The start lists hold the first group of each decision, and the
   // group lists every group.
@@ -186,6 +187,10 @@ module dtopt_harness
   bit        group_orders[$];
   bit        group_firsts[$];
   bit        group_flags[$];
+  bit        pair_flags[$];
+  bit        group_rails[$];
+  bit        group_types[$];
+  int        group_deltas[$];
   int        pool_at_verdict[$];
   int        errors;
   int        aborts_seen;
@@ -233,9 +238,11 @@ module dtopt_harness
   int verdict_timer;
   int lead;
   bit order_g;
+  bit code_flag;
   int window_loss[4];
   int pool_sum;
   int pool_count;
+  int pair_first_dp;
 
   // Check state
   int cycle_in_period;
@@ -323,6 +330,11 @@ module dtopt_harness
         fail($sformatf("group %0d step %0d order %0b first %0b, model %0d step %0d order %0b first %0b",
                        group_code, group_step, group_order, group_first, want_code, want_step,
                        model.exp_order, model.exp_first));
+      else if (int'(group_rail) != model.exp_rail || int'(group_type) != model.exp_type ||
+               int'($signed(group_delta)) != model.exp_delta)
+        fail($sformatf("group %0d rail %0d type %0d delta %0d, model %0d %0d %0d", group_code,
+                       group_rail, group_type, $signed(group_delta), model.exp_rail, model.exp_type,
+                       model.exp_delta));
       seen_start = 1;
       if (group_first) begin
         start_codes.push_back(int'(group_code));
@@ -331,6 +343,9 @@ module dtopt_harness
       group_codes.push_back(int'(group_code));
       group_orders.push_back(group_order);
       group_firsts.push_back(group_first);
+      group_rails.push_back(group_rail);
+      group_types.push_back(group_type);
+      group_deltas.push_back(int'($signed(group_delta)));
     end
 
     // Status just ahead of the boundary
@@ -339,6 +354,10 @@ module dtopt_harness
       want_start = 0;
       if (int'(decisions) != model.decisions)
         fail($sformatf("decisions %0d, model %0d", decisions, model.decisions));
+      if (int'(drops) != model.drops) fail($sformatf("drops %0d, model %0d", drops, model.drops));
+      for (int r = 0; r < RAILS; r++)
+        if (stalled[r] !== model.stalled[r])
+          fail($sformatf("rail %0d stalled %0b, model %0b", r, stalled[r], model.stalled[r]));
       for (int r = 0; r < RAILS; r++)
         if (converged[r] !== model.converged(r))
           fail($sformatf("rail %0d converged %0b, model %0b", r, converged[r], model.converged(r)));
@@ -376,9 +395,10 @@ module dtopt_harness
     pe_verdict_vld   = 0;
 
     if (group_start && !busy) begin
-      busy    = 1;
-      pend    = 1;
-      order_g = group_order;
+      busy      = 1;
+      pend      = 1;
+      order_g   = group_order;
+      code_flag = flag_all || int'(group_code) == flag_code;
       if (group_first) begin
         pool_sum   = 0;
         pool_count = 0;
@@ -398,6 +418,7 @@ module dtopt_harness
         pend          = 0;
         lead          = (lead_max > 0) ? $urandom_range(0, lead_max) : 0;
         group_flagged = (flag_groups.size() > 0) ? flag_groups.pop_front() : 0;
+        group_flagged |= code_flag;
         close         = 1;
         if (lead == 0) begin
           segment   = 0;
@@ -453,24 +474,35 @@ module dtopt_harness
     pe_busy = busy;
   endtask
 
-  // End of a group: flag, pool of clean groups, and the pooled verdict when a
-  // clean B-A-A-B group completes a pair
+  // End of a group: flag, pool of clean pairs, and the pooled verdict when a
+  // clean B-A-A-B group completes a pair that the pair test passes
   task automatic group_report();
     int dp = 0;
+    bit pair_flagged;
     pe_verdict_vld = 1;
     pe_group_flag  = group_flagged;
-    pe_pair_done   = !group_flagged && order_g;
+    pe_pair_done   = 0;
+    pe_pair_flag   = 0;
     pe_verdict     = 0;
-    busy          = 0;
+    busy           = 0;
     group_flags.push_back(group_flagged);
     if (!group_flagged) begin
       for (int w = 0; w < 4; w++) dp += b_window(w, order_g) ? window_loss[w] : -window_loss[w];
-      pool_sum += dp;
-      pool_count++;
-      if (order_g) begin
-        pe_verdict = 2'(next_verdict());
-        pool_at_verdict.push_back(pool_count);
-        verdicts_seen++;
+      if (!order_g) begin
+        pair_first_dp = dp;
+      end else begin
+        pair_flagged = (flag_pairs.size() > 0) ? flag_pairs.pop_front() : 0;
+        pair_flags.push_back(pair_flagged);
+        if (pair_flagged) begin
+          pe_pair_flag = 1;
+        end else begin
+          pool_sum += pair_first_dp + dp;
+          pool_count += 2;
+          pe_pair_done = 1;
+          pe_verdict   = 2'(next_verdict());
+          pool_at_verdict.push_back(pool_count);
+          verdicts_seen++;
+        end
       end
     end
   endtask
@@ -530,8 +562,8 @@ module dtopt_harness
     step_max   = 8'(cfg.step_max);
     trim_max   = 8'(cfg.trim_max);
     pairs      = 4'(cfg.pairs);
-    pairs_max  = 4'(cfg_pairs_max);
-    reruns     = 4'(cfg_reruns);
+    pairs_max  = 4'(cfg.pairs_max);
+    reruns     = 4'(cfg.reruns);
     conv_r     = 8'(cfg.conv_r);
 
     cfg.period      = period;
@@ -551,6 +583,7 @@ module dtopt_harness
     cfg.pair_done   = pe_pair_done;
     cfg.verdict     = int'(pe_verdict);
     cfg.group_flag  = pe_group_flag;
+    cfg.pair_flag   = pe_pair_flag;
     prev_period     = period;
   endtask
 
@@ -648,6 +681,8 @@ module dtopt_harness
     cfg.step_max   = 64;
     cfg.trim_max   = 64;
     cfg.pairs      = 1;
+    cfg.pairs_max  = 0;
+    cfg.reruns     = 4;
     cfg.conv_r     = 3;
     cfg.backoff    = 8;
     for (int r = 0; r < 2; r++) begin
@@ -667,8 +702,8 @@ module dtopt_harness
     loss_margin = 0;
     noise_pct   = 0;
     lead_max    = 3;
-    cfg_pairs_max = 0;
-    cfg_reruns    = 15;
+    flag_code     = -1;
+    flag_all      = 0;
     flat_low    = 0;
     flat_high   = 0;
   endtask
@@ -714,11 +749,18 @@ module dtopt_harness
       "dtopt_learn":         test_learn();
       "dtopt_rails":         test_rails();
       "dtopt_random":        test_random();
+      "dtopt_rerun_limit":   test_rerun_limit();
+      "dtopt_pair_flag":     test_pair_flag();
+      "dtopt_stall":         test_stall();
+      "dtopt_long_pool":     test_long_pool();
+      "dtopt_trim_pool":     test_trim_pool();
+      "dtopt_side_band":     test_side_band();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
     wait_periods(4);
-    $display("RAILS=%0d starts %0d decisions %0d skips %0d aborts %0d faults %0d errors %0d", RAILS,
-             start_codes.size(), model.decisions, model.skips, aborts_seen, faults_seen, errors);
+    $display("RAILS=%0d starts %0d decisions %0d drops %0d skips %0d aborts %0d faults %0d errors %0d",
+             RAILS, start_codes.size(), model.decisions, model.drops, model.skips, aborts_seen,
+             faults_seen, errors);
     failed = (errors != 0);
     done   = 1;
   end

@@ -556,6 +556,7 @@ task automatic test_random();
   cfg.trim_max   = $urandom_range(0, 24);
   cfg.pairs      = $urandom_range(0, 3);
   for (int i = 0; i < 400; i++) flag_groups.push_back($urandom_range(0, 5) == 0);
+  for (int i = 0; i < 200; i++) flag_pairs.push_back($urandom_range(0, 7) == 0);
   for (int e = 0; e < EDGES; e++) opt_point[e] = $urandom_range(20, 200);
   for (int r = 0; r < 2; r++)
     for (int k = 0; k < 4; k++) begin
@@ -586,6 +587,8 @@ task automatic test_random();
       7: cfg.phase_on = 6'($urandom_range(1, 63));
       8: cfg.backoff = $urandom_range(0, 40);
       9: cfg.pairs = $urandom_range(0, 3);
+      10: cfg.pairs_max = $urandom_range(0, 5);
+      11: cfg.reruns = $urandom_range(0, 4);
       default: ;
     endcase
     wait_periods($urandom_range(0, 6));
@@ -746,4 +749,286 @@ task automatic test_shoot_other();
   end
   wait_starts(1);
   wait_verdicts(1);
+endtask
+
+// ---------------------------------------------------------------------------
+// A B setting that flags its own group
+// ---------------------------------------------------------------------------
+// Every group of the rail 0 HL decision is flagged. Each such decision runs
+// its first group and RERUNS reruns, then drops: the step halves with no
+// reversal, nothing moves, DROPS counts it and LH takes the turn.
+task automatic test_rerun_limit();
+  int hl_steps[$];
+  int hl_groups[$];
+  int limit = 6000;
+  int drops_seen;
+  cfg.reruns = 4;
+  flag_code  = 1;
+  single_rail();
+  enable_optimizer();
+  while (limit > 0 && drops < 5) begin
+    wait_periods(1);
+    limit--;
+    // B is live only inside a group
+    for (int e = 1; e < EDGES; e += 2)
+      if (!busy && live_of(e) != DT_MAX) fail($sformatf("HL edge %0d moved to %0d", e, live_of(e)));
+  end
+  drops_seen = int'(drops);
+  if (drops_seen != 5) fail($sformatf("%0d drops", drops_seen));
+
+  // Group counts and steps of the HL decisions
+  for (int i = 0; i < group_codes.size(); i++) begin
+    if (group_firsts[i]) begin
+      if (group_codes[i] == 1) hl_groups.push_back(0);
+      if (i > 0 && group_codes[i] == group_codes[i-1] && group_firsts[i])
+        fail($sformatf("group %0d took two turns in a row", group_codes[i]));
+    end
+    if (group_codes[i] == 1) hl_groups[hl_groups.size()-1]++;
+  end
+  for (int i = 0; i < start_codes.size(); i++) if (start_codes[i] == 1) hl_steps.push_back(start_steps[i]);
+  for (int i = 0; i < 5; i++) begin
+    if (hl_groups[i] != 5) fail($sformatf("HL decision %0d ran %0d groups, expected 5", i, hl_groups[i]));
+    if (hl_steps[i] != (16 >> i)) fail($sformatf("HL decision %0d at step %0d", i, hl_steps[i]));
+  end
+  if (|stalled) fail("stalled with verdicts between the drops");
+  if (|converged) fail("converged with the HL group never deciding");
+  // One decision may still be open
+  if (start_codes.size() - int'(decisions) - drops_seen > 1 ||
+      start_codes.size() - int'(decisions) - drops_seen < 0)
+    fail($sformatf("%0d decisions and %0d drops for %0d decisions started", decisions, drops_seen,
+                   start_codes.size()));
+endtask
+
+// ---------------------------------------------------------------------------
+// A flagged pair is rerun whole, and counts as one rerun
+// ---------------------------------------------------------------------------
+// RERUNS = 3. The first decision (HL) has pairs flagged at its first, third
+// and fourth completions and ends on the fifth. The second (LH) has four
+// flagged pairs in a row and drops on the fourth.
+task automatic test_pair_flag();
+  int limit = 4000;
+  cfg.pairs  = 2;
+  cfg.reruns = 3;
+  flag_pairs = '{1, 0, 1, 1, 0, 1, 1, 1, 1};
+  script     = '{0, 1};
+  single_rail();
+  enable_optimizer();
+  while (limit > 0 && (drops == 0 || start_codes.size() < 3)) begin
+    wait_periods(1);
+    limit--;
+  end
+  wait_periods(2);
+  if (group_codes.size() < 19) fail($sformatf("only %0d groups", group_codes.size()));
+  else begin
+    for (int i = 0; i < 18; i++) begin
+      if (group_orders[i] != i[0] || group_firsts[i] != (i == 0 || i == 10))
+        fail($sformatf("group %0d order %0b first %0b", i, group_orders[i], group_firsts[i]));
+      if (group_codes[i] != ((i < 10) ? 1 : 0))
+        fail($sformatf("group %0d code %0d", i, group_codes[i]));
+    end
+    if (!group_firsts[18] || group_codes[18] != 1) fail("no new HL decision after the drop");
+  end
+  if (pool_at_verdict.size() < 2 || pool_at_verdict[0] != 2 || pool_at_verdict[1] != 4)
+    fail($sformatf("clean groups at each test %p, expected 2 4", pool_at_verdict));
+  if (live_of(1) != DT_MAX - 16) fail($sformatf("HL edge at %0d after the accept", live_of(1)));
+  if (live_of(0) != DT_MAX) fail($sformatf("LH edge moved to %0d", live_of(0)));
+  if (int'(drops) != 1 || int'(decisions) < 1) fail($sformatf("%0d drops, %0d decisions", drops, decisions));
+
+  // The dropped LH group takes half its step at its next decision
+  wait_starts(2);
+  for (int i = 0, n = 0; i < start_codes.size(); i++) begin
+    if (start_codes[i] != 0) continue;
+    if (start_steps[i] != ((n == 0) ? 16 : 8)) fail($sformatf("LH decision %0d at step %0d", n, start_steps[i]));
+    n++;
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// STALLED after CONV_R drops in a row, cleared by a verdict and by reset
+// ---------------------------------------------------------------------------
+task automatic test_stall();
+  int limit;
+  int at_rise[2] = '{-1, -1};
+  cfg.conv_r = 3;
+  cfg.reruns = 0;
+  flag_all   = 1;
+  enable_optimizer();
+  limit = 4000 * PERIOD;
+  while (limit > 0 && stalled != {RAILS{1'b1}}) begin
+    @(negedge clk);
+    for (int r = 0; r < RAILS; r++) if (stalled[r] && at_rise[r] < 0) at_rise[r] = int'(drops);
+    limit--;
+  end
+  if (stalled != {RAILS{1'b1}}) fail($sformatf("stalled %b", stalled));
+  // Rails alternate, so rail 0 sees its third drop as the fifth of two rails
+  if (at_rise[0] != ((RAILS > 1) ? 5 : 3)) fail($sformatf("rail 0 stalled at drop %0d", at_rise[0]));
+  if (RAILS > 1 && at_rise[1] != 6) fail($sformatf("rail 1 stalled at drop %0d", at_rise[1]));
+  if (|converged) fail("converged on drops");
+  if (decisions != 0) fail("decision taken with every group flagged");
+  for (int e = 0; e < EDGES; e++) if (live_of(e) != DT_MAX) fail($sformatf("edge %0d moved", e));
+
+  // A verdict clears the rail's bit
+  flag_all = 0;
+  limit = 4000;
+  while (limit > 0 && int'(decisions) < RAILS) begin
+    wait_periods(1);
+    limit--;
+  end
+  wait_periods(1);
+  if (|stalled) fail($sformatf("stalled %b after a verdict on every rail", stalled));
+
+  // Stalled again, then cleared by disabling the optimizer
+  flag_all = 1;
+  limit = 6000;
+  while (limit > 0 && stalled != {RAILS{1'b1}}) begin
+    wait_periods(1);
+    limit--;
+  end
+  if (stalled != {RAILS{1'b1}}) fail("did not stall a second time");
+  @(posedge clk);
+  cfg.en = 0;
+  wait_periods(3);
+  if (|stalled) fail("stalled survived a reset of the group state");
+endtask
+
+// ---------------------------------------------------------------------------
+// Common mode at its largest step pools up to PAIRS_MAX pairs
+// ---------------------------------------------------------------------------
+// HL at 64 runs eight inconclusive pairs. LH at 64 then runs with PAIRS_MAX
+// below PAIRS and stops at PAIRS, and HL at 32 stops at PAIRS.
+task automatic test_long_pool();
+  int sizes[$];
+  int limit = 6000;
+  cfg.step_start = 64;
+  cfg.step_max   = 64;
+  cfg.pairs      = 2;
+  cfg.pairs_max  = 8;
+  for (int i = 0; i < 12; i++) script.push_back(0);
+  single_rail();
+  enable_optimizer();
+  while (limit > 0 && decisions < 1) begin
+    wait_periods(1);
+    limit--;
+  end
+  @(posedge clk);
+  cfg.pairs_max = 1;
+  while (limit > 0 && decisions < 3) begin
+    wait_periods(1);
+    limit--;
+  end
+  wait_periods(2);
+  for (int i = 0; i < group_codes.size(); i++) begin
+    if (group_firsts[i]) sizes.push_back(0);
+    sizes[sizes.size()-1]++;
+  end
+  if (sizes.size() < 4 || sizes[0] != 16 || sizes[1] != 4 || sizes[2] != 4)
+    fail($sformatf("groups per decision %p, expected 16 4 4", sizes));
+  if (start_steps.size() < 3 || start_steps[0] != 64 || start_steps[1] != 64 || start_steps[2] != 32)
+    fail($sformatf("decision steps %p", start_steps));
+  for (int i = 0; i < 8; i++)
+    if (pool_at_verdict[i] != 2 * (i + 1)) fail($sformatf("clean groups at test %0d: %0d", i, pool_at_verdict[i]));
+endtask
+
+// ---------------------------------------------------------------------------
+// Trim stops at PAIRS even at its largest step
+// ---------------------------------------------------------------------------
+task automatic test_trim_pool();
+  int sizes[$];
+  int codes[$];
+  int limit = 8000;
+  cfg.conv_r     = 1;
+  cfg.step_start = 16;
+  cfg.trim_max   = 16;
+  cfg.pairs      = 2;
+  cfg.pairs_max  = 8;
+  script = '{2, 2};
+  for (int i = 0; i < 12; i++) script.push_back(0);
+  single_rail();
+  enable_optimizer();
+  while (limit > 0 && decisions < 6) begin
+    wait_periods(1);
+    limit--;
+  end
+  wait_periods(2);
+  for (int i = 0; i < group_codes.size(); i++) begin
+    if (group_firsts[i]) begin
+      sizes.push_back(0);
+      codes.push_back(group_codes[i]);
+    end
+    sizes[sizes.size()-1]++;
+  end
+  if (sizes.size() < 6) fail($sformatf("only %0d decisions", sizes.size()));
+  else begin
+    if (codes[0] != 1 || codes[1] != 0 || sizes[0] != 2 || sizes[1] != 2)
+      fail($sformatf("common-mode decisions %p of %p groups", codes, sizes));
+    for (int i = 2; i < 6; i++) begin
+      if (!is_trim(codes[i]) || start_steps[i] != 16 || sizes[i] != 4)
+        fail($sformatf("decision %0d: group %0d step %0d, %0d groups", i, codes[i], start_steps[i], sizes[i]));
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Rail, type and summed B - A with each start
+// ---------------------------------------------------------------------------
+// Every dead time at 100 and the floors of phases 0 to 2 at 90, so a step of
+// 16 towards shorter gives -10 on those edges and -16 on the others.
+function automatic int rail_phase_delta(int r, int other);
+  int sum = 0;
+  for (int p = 0; p < PHASES; p++) begin
+    if ((RAILS > 1 && p >= 4) != (r != 0)) continue;
+    sum += (p < 3) ? -10 : other;
+  end
+  return sum;
+endfunction
+
+// Every verdict is A better, so each group reverses and halves its step
+// after each decision. Common mode converges after one decision per group.
+function automatic int trim_delta(int e, int count);
+  int step = 16 >> (count - 1);
+  int room = (e / 2 < 3) ? 10 : 100;
+  if (count % 2 == 0) return step;
+  return (step < room) ? -step : -room;
+endfunction
+
+task automatic test_side_band();
+  int limit = 8000;
+  int seen[32];
+  int want_delta;
+  int want_rail;
+  int want_type;
+  cfg.conv_r = 1;
+  for (int i = 0; i < 40; i++) script.push_back(2);
+  for (int p = 0; p < PHASES; p++) begin
+    write_floor(p, (p < 3) ? 90 : 0, (p < 3) ? 90 : 0);
+    write_dt(p, 100, 100);
+    wait_periods(1);
+  end
+  wait_periods(1);
+  enable_optimizer();
+  while (limit > 0 && start_codes.size() < 30) begin
+    wait_periods(1);
+    limit--;
+  end
+  wait_periods(1);
+  if (start_codes.size() < 30) fail($sformatf("only %0d decisions", start_codes.size()));
+  for (int i = 0; i < 32; i++) seen[i] = 0;
+  for (int i = 0; i < group_codes.size(); i++) begin
+    int code = group_codes[i];
+    if (group_firsts[i]) seen[code]++;
+    if (!is_trim(code)) begin
+      want_rail  = code / 2;
+      want_type  = code % 2;
+      want_delta = rail_phase_delta(want_rail, -16);
+      if (seen[code] != 1) fail($sformatf("common-mode group %0d ran %0d decisions", code, seen[code]));
+    end else begin
+      int e = code - 16;
+      want_rail  = (RAILS > 1 && e >= 8) ? 1 : 0;
+      want_type  = e % 2;
+      want_delta = trim_delta(e, seen[code]);
+    end
+    if (int'(group_rails[i]) != want_rail || int'(group_types[i]) != want_type || group_deltas[i] != want_delta)
+      fail($sformatf("group %0d (code %0d): rail %0d type %0d delta %0d, expected %0d %0d %0d", i, code,
+                     group_rails[i], group_types[i], group_deltas[i], want_rail, want_type, want_delta));
+  end
 endtask
