@@ -175,6 +175,27 @@ module bvr_dtopt_ctrl #(
     end
   endfunction
 
+  // Non-member edges hold B equal to A, so the six edges of the group's type
+  // are enough. A three-level tree keeps the check cycle short.
+  function automatic [DELTA_W-1:0] type_delta;
+    input [EDGES*DT_W-1:0] a;
+    input [EDGES*DT_W-1:0] b;
+    input type_hl;
+    reg [DIFF_W-1:0] diff[0:5];
+    reg [DELTA_W-1:0] pair_sum[0:2];
+    integer p;
+    begin
+      for (p = 0; p < 6; p = p + 1) begin
+        diff[p] = {1'b0, b[(2*p+type_hl)*DT_W+:DT_W]} - {1'b0, a[(2*p+type_hl)*DT_W+:DT_W]};
+      end
+      for (p = 0; p < 3; p = p + 1) begin
+        pair_sum[p] = {{(DELTA_W - DIFF_W) {diff[2*p][DIFF_W-1]}}, diff[2*p]} +
+            {{(DELTA_W - DIFF_W) {diff[2*p+1][DIFF_W-1]}}, diff[2*p+1]};
+      end
+      type_delta = pair_sum[0] + pair_sum[1] + pair_sum[2];
+    end
+  endfunction
+
   // ===========================================================================
   // Rail readiness
   // ===========================================================================
@@ -356,45 +377,28 @@ module bvr_dtopt_ctrl #(
   // ===========================================================================
   // A decision holds its A and B, so a later group of it never finds B equal
   // to A and a clamp skip only happens at a decision's first group.
-  wire              skip = (state_q == ST_CHECK) && !(|moving);
-  wire              decided = (state_q == ST_DECIDE);
-  wire              dropped = (state_q == ST_DROP);
-  wire              group_done = skip || decided || dropped;
+  wire               skip = (state_q == ST_CHECK) && !(|moving);
+  wire               decided = (state_q == ST_DECIDE);
+  wire               dropped = (state_q == ST_DROP);
+  wire               group_done = skip || decided || dropped;
 
   // ===========================================================================
   // Summed B - A of the group, formed with the start
   // ===========================================================================
-  // Non-member edges hold B equal to A, so the six edges of the group's type
-  // are enough. The sum is a three-level tree to keep the check cycle short.
-  wire              group_type = code_q[0];
-  reg  [DIFF_W-1:0] edge_diff[0:5];
-  reg  [DELTA_W-1:0] diff_pair[0:2];
-  wire [DELTA_W-1:0] delta_next = diff_pair[0] + diff_pair[1] + diff_pair[2];
-
-  integer p;
-
-  always @(*) begin
-    for (p = 0; p < 6; p = p + 1) begin
-      edge_diff[p] = {1'b0, b_q[(2*p+group_type)*DT_W+:DT_W]} -
-          {1'b0, a_q[(2*p+group_type)*DT_W+:DT_W]};
-    end
-    for (p = 0; p < 3; p = p + 1) begin
-      diff_pair[p] = {{(DELTA_W - DIFF_W) {edge_diff[2*p][DIFF_W-1]}}, edge_diff[2*p]} +
-          {{(DELTA_W - DIFF_W) {edge_diff[2*p+1][DIFF_W-1]}}, edge_diff[2*p+1]};
-    end
-  end
+  wire               group_type = code_q[0];
+  wire [DELTA_W-1:0] delta_next = type_delta(a_q, b_q, group_type);
 
   // ===========================================================================
   // Decision arithmetic for the group in hand
   // ===========================================================================
-  reg  [STEP_W-1:0] new_step;
-  reg               new_down;
-  reg               new_early;
-  reg               new_counting;
-  reg               new_moved;
-  reg  [ RUN_W-1:0] new_run;
-  reg               new_conv;
-  wire [ RUN_W-1:0] run_inc = (run_cur_q == {RUN_W{1'b1}}) ? run_cur_q : run_cur_q + 1'b1;
+  reg  [ STEP_W-1:0] new_step;
+  reg                new_down;
+  reg                new_early;
+  reg                new_counting;
+  reg                new_moved;
+  reg  [  RUN_W-1:0] new_run;
+  reg                new_conv;
+  wire [  RUN_W-1:0] run_inc = (run_cur_q == {RUN_W{1'b1}}) ? run_cur_q : run_cur_q + 1'b1;
 
   always @(*) begin
     new_step     = step_cur_q;
@@ -562,7 +566,7 @@ module bvr_dtopt_ctrl #(
             first_q <= !open_q;
             state_q <= ST_RUN;
             if (!open_q) begin
-              open_q  <= 1'b1;
+              open_q   <= 1'b1;
               order_q  <= 1'b0;
               pairs_q  <= {PAIR_W{1'b0}};
               reruns_q <= {RERUN_W{1'b0}};
