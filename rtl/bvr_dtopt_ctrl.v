@@ -108,16 +108,14 @@ module bvr_dtopt_ctrl #(
   localparam [1:0] VERDICT_B = 2'd1;
   localparam [1:0] VERDICT_A = 2'd2;
 
-  localparam integer STATE_W = 4;
-  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
-  localparam [STATE_W-1:0] ST_SELECT = 4'd1;
-  localparam [STATE_W-1:0] ST_PREP = 4'd2;
-  localparam [STATE_W-1:0] ST_CHECK = 4'd3;
-  localparam [STATE_W-1:0] ST_RUN = 4'd4;
-  localparam [STATE_W-1:0] ST_DECIDE = 4'd5;
-  localparam [STATE_W-1:0] ST_LOAD = 4'd6;
-  localparam [STATE_W-1:0] ST_WAIT = 4'd7;
-  localparam [STATE_W-1:0] ST_DROP = 4'd8;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SELECT = 3'd1;
+  localparam [2:0] ST_PREP = 3'd2;
+  localparam [2:0] ST_CHECK = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_DECIDE = 3'd5;
+  localparam [2:0] ST_LOAD = 3'd6;
+  localparam [2:0] ST_WAIT = 3'd7;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -287,7 +285,7 @@ module bvr_dtopt_ctrl #(
   reg turn_q;
 
   // Group in hand
-  reg [STATE_W-1:0] state_q;
+  reg [2:0] state_q;
   reg rail_q;
   reg [SLOT_W-1:0] slot_q;
   reg [EDGE_W-1:0] edge_q;
@@ -313,6 +311,7 @@ module bvr_dtopt_ctrl #(
   reg first_q;
   reg [PAIR_W-1:0] pairs_q;
   reg [RERUN_W-1:0] reruns_q;
+  reg drop_q;
   reg [DELTA_W-1:0] delta_q;
   reg held_q;
   reg [COUNT_W-1:0] decisions_q;
@@ -378,8 +377,8 @@ module bvr_dtopt_ctrl #(
   // A decision holds its A and B, so a later group of it never finds B equal
   // to A and a clamp skip only happens at a decision's first group.
   wire               skip = (state_q == ST_CHECK) && !(|moving);
-  wire               decided = (state_q == ST_DECIDE);
-  wire               dropped = (state_q == ST_DROP);
+  wire               decided = (state_q == ST_DECIDE) && !drop_q;
+  wire               dropped = (state_q == ST_DECIDE) && drop_q;
   wire               group_done = skip || decided || dropped;
 
   // ===========================================================================
@@ -514,6 +513,7 @@ module bvr_dtopt_ctrl #(
       first_q        <= 1'b0;
       pairs_q        <= {PAIR_W{1'b0}};
       reruns_q       <= {RERUN_W{1'b0}};
+      drop_q         <= 1'b0;
       delta_q        <= {DELTA_W{1'b0}};
     end else begin
       start_q <= 1'b0;
@@ -593,7 +593,9 @@ module bvr_dtopt_ctrl #(
               if (result_flag) begin
                 if (pe_pair_flag_i) order_q <= 1'b0;
                 if (reruns_q >= reruns_i) begin
-                  state_q <= ST_DROP;
+                  verdict_q <= 2'd0;
+                  drop_q    <= 1'b1;
+                  state_q   <= ST_DECIDE;
                 end else begin
                   reruns_q <= reruns_q + 1'b1;
                   state_q  <= ST_WAIT;
@@ -622,15 +624,12 @@ module bvr_dtopt_ctrl #(
           end
         end
 
+        // A drop at the rerun limit ends the decision with no verdict
         ST_DECIDE: begin
           accept_pend_q <= (verdict_q == VERDICT_B);
+          drop_q        <= 1'b0;
           open_q        <= 1'b0;
           state_q       <= ST_IDLE;
-        end
-
-        ST_DROP: begin
-          open_q  <= 1'b0;
-          state_q <= ST_IDLE;
         end
 
         default: state_q <= ST_IDLE;
