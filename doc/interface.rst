@@ -992,8 +992,8 @@ edge's group converged at once, and it can drop again during tracking.
 Each pooled test after a pair is one more look at the same data, so tests
 beyond the ``PAIRS``-th pair of a decision use a raised ``k``. The test after
 the ``j``-th clean pair uses ``K`` for ``j <= PAIRS`` and ``K x T / 16``
-beyond, with ``T`` the entry ``j - PAIRS`` of the constant table below (section
-10.3 applies it). Entries run from 0 to 15, and looks beyond entry 15 use
+beyond, with ``T`` the entry ``j - PAIRS`` of the constant table below,
+``PAIRS`` with 0 acting as 1 (section 10.3 applies it). Entries run from 0 to 15, and looks beyond entry 15 use
 entry 15. The table is ``BVR_LOOK_K`` in ``rtl/include/bvr_look.vh``, written
 by ``rtl/include/bvr_look_gen.py``.
 
