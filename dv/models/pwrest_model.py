@@ -20,6 +20,12 @@ K_FRAC = 4
 POOL_MAX = 31
 SUM_BITS = 29
 CONTRAST_BITS = 32
+DIFF_BITS = 24
+VAR_BITS = 46
+OFFS_BITS = 16
+OFFS_FRAC = 8
+DELTA_BITS = 12
+PAIRS_MAX_LOOK = 15
 LFSR_SEED = 0xACE1
 PERIOD_CYCLES = 320
 SAMPLE_SPACING = 160
@@ -40,6 +46,10 @@ EV_SHOOT = 5
 EV_DT_WR = 6
 EV_FLOOR_WR = 7
 EV_STATE = 8
+EV_VSET = 9
+
+TYPE_LH = 0
+TYPE_HL = 1
 
 # Command field: low two bits the command, bit 2 the order, bit 3 the first mark
 CMD_NONE = 0
@@ -52,6 +62,17 @@ CMD_FIRST = 8
 VERDICT_NONE = 0
 VERDICT_B = 1
 VERDICT_A = 2
+
+# -----------------------------------------------------------------------------
+# Pair constants of the specification
+# -----------------------------------------------------------------------------
+# Reading-offset reset coefficients per edge type, 0.1 mW per tick of summed
+# B - A with 8 fractional bits, the same on both rails
+OFFS_RESET = {TYPE_LH: 2067, TYPE_HL: 2067}
+
+# Look factors for looks beyond PAIRS, 4 fractional bits, entry 0 is 1.0
+LOOK_FRAC = 4
+LOOK = [16, 19, 21, 22, 23, 24, 25, 26, 26, 27, 27, 28, 28, 29, 29, 29]
 
 
 def truncate(value):
@@ -66,6 +87,14 @@ def saturate(value, bits):
 def to_signed8(value):
     value &= 0xFF
     return value - 256 if value & 0x80 else value
+
+
+def bit_length(value):
+    return abs(value).bit_length()
+
+
+def sign_of(value):
+    return (value > 0) - (value < 0)
 
 
 def start_cmd(order=0, first=True):
@@ -96,7 +125,8 @@ class Case:
     def __init__(self, name, rails=1, win_blk=0, settle=2, var_shift=2, k=0x30,
                  var_init=1 << 20, rej_limit=4, load_delta=5, bands=(10, 10),
                  states=(RAIL_REGULATE, RAIL_REGULATE), nactive=(6, 2), load_band=(1, 1),
-                 vset=(800, 1000), contrast=0xFFFF):
+                 vset=(800, 1000), contrast=0xFFFF, pair_limit=0xFFFF, offs_shift=2,
+                 pairs=2):
         self.name = name
         self.rails = rails
         self.win_blk = win_blk
@@ -112,6 +142,9 @@ class Case:
         self.load_band = list(load_band)
         self.vset = list(vset)
         self.contrast = contrast
+        self.pair_limit = pair_limit
+        self.offs_shift = offs_shift
+        self.pairs = pairs
         self.periods = []
         self.lfsr = Lfsr()
 
@@ -124,9 +157,10 @@ class Case:
         return 4 * (self.win + self.settle)
 
     def period(self, vin=(2000, 2000), iin=(1000, 1000), irail=(300, 100), vcyc=40,
-               ev=EV_NONE, arg=0, cmd=CMD_NONE, count=1):
+               ev=EV_NONE, arg=0, cmd=CMD_NONE, count=1, side=(0, 0, 0)):
         self.periods.append(dict(count=count, vcyc=vcyc, vin=tuple(vin), iin=tuple(iin),
-                                 irail=tuple(irail), ev=ev, arg=arg, cmd=cmd))
+                                 irail=tuple(irail), ev=ev, arg=arg, cmd=cmd,
+                                 side=tuple(side)))
 
     def expand(self):
         for record in self.periods:
@@ -144,12 +178,41 @@ def b_window(order, window):
     return window in ((0, 3) if order else (1, 2))
 
 
+def offset_step(error, x, two_w, shift):
+    """Normalized sign step of one coefficient: the error is shifted right by
+    the register shift and the bit lengths of |x| and 2W, less the fractional
+    bits, and takes the sign of x."""
+    if x == 0:
+        return 0
+    step = error >> (shift + bit_length(x) + bit_length(two_w) - OFFS_FRAC)
+    return step if x > 0 else -step
+
+
+def reading_offset(coef, x, two_w):
+    return (coef * x * two_w) >> OFFS_FRAC
+
+
+def look_factor(pairs_done, pairs):
+    """K multiplier of one look, 4 fractional bits."""
+    base = max(pairs, 1)
+    if pairs_done <= base:
+        return LOOK[0]
+    return LOOK[min(pairs_done - base, PAIRS_MAX_LOOK)]
+
+
+def pooled_test(pool_sum, pool_n, k, look, vmax):
+    """5 S^2 256 > n (K T)^2 Vmax / 256, kept in integers."""
+    return 5 * pool_sum * pool_sum * (1 << (2 * K_FRAC)) * (1 << (2 * LOOK_FRAC)) > \
+        pool_n * (k * look) ** 2 * vmax
+
+
 def simulate(case):
     out = []
     seq, win, count = IDLE, 0, 0
     pend = busy = False
     lead = 0
     order = 0
+    side = (0, 0, 0)
     flag = False
     rej = 0
     load = [0, 0]
@@ -159,15 +222,25 @@ def simulate(case):
     sums = [0, 0, 0, 0]
     window_flags = [False] * 4
     var = None
+    var_d = None
     pool_sum = pool_n = 0
+    pairs_done = 0
+    pending = None
     groups = 0
+    offs = [[OFFS_RESET[TYPE_LH], OFFS_RESET[TYPE_HL]] for _ in range(2)]
+    if case.rails < 2:
+        offs[1] = [0, 0]
+    pair_c = pair_o = 0
+    last_d = 0
     reg_start = [False, False]
     lfsr = Lfsr()
     states = case.states[:]
     nactive = case.nactive[:]
     band = case.load_band[:]
+    vset = case.vset[:]
     rails = case.rails
     limit = case.load_delta * case.win
+    two_w = 2 * case.win
 
     def close_window():
         over = any(abs(load[r] - load_prev[r]) > limit for r in range(rails))
@@ -176,40 +249,78 @@ def simulate(case):
     def regulating():
         return [states[r] == RAIL_REGULATE for r in range(rails)]
 
+    def pool(dp_t):
+        nonlocal pool_sum, pool_n
+        if pool_n < POOL_MAX:
+            pool_sum += dp_t
+            pool_n += 1
+
+    def variance_step(value, target):
+        return value + ((target - value) >> case.var_shift)
+
+    def complete_pair(first, dp_t, z_t, total):
+        """Pair load test, offset learning, and for a clean pair the pool, both
+        variances and the pooled test. Returns (pair flag, test ran, verdict)."""
+        nonlocal var, var_d, pairs_done, pair_c, pair_o, last_d
+        rail, kind = side[0], side[1]
+        x = first["delta"] + side[2]
+        coef = offs[rail][kind]
+        offset = reading_offset(coef, x, two_w)
+        both = first["contrast"] + total
+        pair_c = saturate(both, CONTRAST_BITS)
+        pair_o = saturate(offset, CONTRAST_BITS)
+        flagged = abs(both - offset) > two_w * case.pair_limit
+        offs[rail][kind] = saturate(coef + offset_step(both - offset, x, two_w, case.offs_shift),
+                                    OFFS_BITS)
+        if flagged:
+            return True, False, VERDICT_NONE
+
+        v_now = case.var_init if var is None else var
+        vd_now = case.var_init if var_d is None else var_d
+        vmax = max(v_now, vd_now)
+        pool(first["dp"])
+        pool(dp_t)
+        for z in (first["z"], z_t):
+            v_now = variance_step(v_now, z * z)
+        var = v_now
+        last_d = saturate(first["dp"] - dp_t, DIFF_BITS)
+        target = min((5 * last_d * last_d) >> 1, (1 << VAR_BITS) - 1)
+        var_d = variance_step(vd_now, target)
+        assert 0 <= var < (1 << VAR_BITS) and 0 <= var_d < (1 << VAR_BITS)
+        pairs_done += 1
+        look = look_factor(pairs_done, case.pairs)
+        code = VERDICT_NONE
+        if pooled_test(pool_sum, pool_n, case.k, look, vmax):
+            code = VERDICT_B if pool_sum < 0 else VERDICT_A if pool_sum > 0 else VERDICT_NONE
+        return False, True, code
+
     def result(p):
-        nonlocal var, pool_sum, pool_n
+        nonlocal pending
         w1, w2, w3, w4 = sums
         dp = (w1 + w4 - w2 - w3) if order else (w2 + w3 - w1 - w4)
         z = w1 - 3 * w2 + 3 * w3 - w4
         dp_t, z_t = truncate(dp), truncate(z)
         now = regulating()
         lost = any(reg_start[r] and not now[r] for r in range(rails))
-        total = sum(contrast[r] * case.vset[r] for r in range(rails) if now[r])
-        over = abs(total) > 2 * case.win * case.contrast
+        total = sum(contrast[r] * vset[r] for r in range(rails) if now[r])
+        over = abs(total) > two_w * case.contrast
         flagged = any(window_flags) or lost or over
-        v_now = case.var_init if var is None else var
         code = VERDICT_NONE
-        pair = False
-        if not flagged:
-            if pool_n < POOL_MAX:
-                pool_sum += dp_t
-                pool_n += 1
-            pair = order == 1
-            if pair:
-                beats = 5 * pool_sum * pool_sum * (1 << (2 * K_FRAC)) > \
-                    pool_n * case.k * case.k * v_now
-                if beats and pool_sum < 0:
-                    code = VERDICT_B
-                elif beats and pool_sum > 0:
-                    code = VERDICT_A
-            var = v_now + ((z_t * z_t - v_now) >> case.var_shift)
-            assert 0 <= var < (1 << 46)
+        pair = pair_flag = False
+        if not flagged and order == 0:
+            pending = dict(dp=dp_t, z=z_t, contrast=total, delta=side[2])
+        elif not flagged and pending is not None:
+            pair_flag, pair, code = complete_pair(pending, dp_t, z_t, total)
+            pending = None
         assert -(1 << (SUM_BITS - 1)) <= pool_sum < (1 << (SUM_BITS - 1))
         v_out = case.var_init if var is None else var
+        vd_out = case.var_init if var_d is None else var_d
         out.append(f"G {w1} {w2} {w3} {w4} {dp} {z}")
         out.append(f"V {p} {code} {int(flagged)} {int(pair)} {dp_t} {z_t} {v_out} "
-                   f"{pool_sum} {pool_n} {groups} {saturate(total, CONTRAST_BITS)}")
-        return dp, z, code
+                   f"{pool_sum} {pool_n} {groups} {saturate(total, CONTRAST_BITS)} "
+                   f"{int(pair_flag)} {pair_c} {pair_o} {vd_out} {last_d} "
+                   f"{offs[0][0]} {offs[0][1]} {offs[1][0]} {offs[1][1]}")
+        return dp, z, code, pair_flag
 
     def window_start():
         nonlocal rej, load
@@ -314,6 +425,10 @@ def simulate(case):
             rail, value = arg >> 2, arg & 3
             event = rail < rails and states[rail] != value
             states[rail] = value
+        elif ev == EV_VSET:
+            rail, value = arg >> 10, arg & 0x3FF
+            event = rail < rails and states[rail] == RAIL_REGULATE and vset[rail] != value
+            vset[rail] = value
         soft = any(states[r] == RAIL_SOFT_START for r in range(rails))
         if seq != IDLE and (event or soft):
             flag = True
@@ -324,16 +439,18 @@ def simulate(case):
             pend = busy = True
             order = 1 if record["cmd"] & CMD_ORDER else 0
             lead = lfsr.draw(case.win + case.settle)
+            side = record["side"]
             if record["cmd"] & CMD_FIRST:
                 groups = 1
-                pool_sum = pool_n = 0
+                pool_sum = pool_n = pairs_done = 0
+                pending = None
             else:
                 groups = min(groups + 1, POOL_MAX)
         elif cmd == CMD_ABORT and busy:
             pend = busy = False
             seq, count, flag, prev_ok = IDLE, 0, False, False
         elif cmd == CMD_VAR_LOAD:
-            var = None
+            var = var_d = None
     return out, results
 
 
@@ -346,13 +463,14 @@ def write_case(case, expected):
         handle.write(f"cfg {case.rails} {case.win_blk} {case.settle} {case.var_shift} "
                      f"{case.k} {case.var_init} {case.rej_limit} {case.load_delta} "
                      f"{case.bands[0]} {case.bands[1]} {case.vset[0]} {case.vset[1]} "
-                     f"{case.contrast}\n")
+                     f"{case.contrast} {case.pair_limit} {case.offs_shift} {case.pairs}\n")
         handle.write(f"init {case.states[0]} {case.states[1]} {case.nactive[0]} "
                      f"{case.nactive[1]} {case.load_band[0]} {case.load_band[1]}\n")
         for rec in case.periods:
             handle.write(f"p {rec['count']} {rec['vcyc']} {rec['vin'][0]} {rec['iin'][0]} "
                          f"{rec['vin'][1]} {rec['iin'][1]} {rec['irail'][0]} "
-                         f"{rec['irail'][1]} {rec['ev']} {rec['arg']} {rec['cmd']}\n")
+                         f"{rec['irail'][1]} {rec['ev']} {rec['arg']} {rec['cmd']} "
+                         f"{rec['side'][0]} {rec['side'][1]} {rec['side'][2]}\n")
         for line in expected:
             handle.write(f"x {line}\n")
         handle.write("end\n")
@@ -362,13 +480,14 @@ def write_case(case, expected):
 # Stimulus helpers
 # -----------------------------------------------------------------------------
 def run_groups(case, groups, sample, events=None, lead=40, tail=40, vcyc=None,
-               orders=None, firsts=None, irail=None):
+               orders=None, firsts=None, irail=None, sides=None):
     """Issue back-to-back groups. Each group's start goes out in one period and
     the group begins after its lead-in, which the stimulus draws from its own
     copy of the LFSR. sample(g, t, n) gives (vin, iin) for sample n of period t
     counted from the group's first settle period (negative in the lead-in).
     events maps (g, window, offset) to (ev, arg), with window -1 giving an
-    offset from the start period. irail(g, t) gives the rail currents."""
+    offset from the start period. irail(g, t) gives the rail currents, and
+    sides[g] the (rail, edge type, summed B - A) that goes with the start."""
     events = events or {}
     rng = random.Random(len(case.name))
     case.period(count=lead)
@@ -389,8 +508,9 @@ def run_groups(case, groups, sample, events=None, lead=40, tail=40, vcyc=None,
             pairs = [sample(g, t, n) for n in range(2)]
             cycle = vcyc(g, t) if vcyc else rng.randrange(0, SAMPLE_SPACING)
             rails = irail(g, t) if irail else (300, 100)
+            side = sides[g] if sides and q == 0 else (0, 0, 0)
             case.period(vin=(pairs[0][0], pairs[1][0]), iin=(pairs[0][1], pairs[1][1]),
-                        irail=rails, vcyc=cycle, ev=ev, arg=arg, cmd=cmd)
+                        irail=rails, vcyc=cycle, ev=ev, arg=arg, cmd=cmd, side=side)
     case.period(count=tail)
 
 
@@ -707,8 +827,195 @@ def case_long():
     return case
 
 
+def b_position(case, order, t):
+    """Index of period t among the accumulated B periods of a group, or -1."""
+    slot = case.win + case.settle
+    window, u = t // slot, t % slot - case.settle
+    if t < 0 or window > 3 or u < 0 or not b_window(order, window):
+        return -1
+    return (0 if window == min(w for w in range(4) if b_window(order, w)) else case.win) + u
+
+
+def b_share(case, order, t, total):
+    """Part of a rail-current contrast of total codes carried by period t, so
+    that the B periods of the group add up to it exactly."""
+    index = b_position(case, order, t)
+    if index < 0:
+        return 0
+    return total // (2 * case.win) + (1 if index < total % (2 * case.win) else 0)
+
+
+def case_pair():
+    """Pair load test on C1 + C2 with no reading offset: a clean pair, a pair
+    whose groups each pass the group limit and together fail the pair limit,
+    its rerun, a toggle that cancels, a flagged group inside a pair, the
+    limit exactly and one code above it, a negative sum, and an order-1
+    group with no order-0 group before it."""
+    case = Case("pwrest_pair", win_blk=0, settle=2, var_shift=2, k=0x30, var_init=1 << 16,
+                load_delta=1023, contrast=3000, pair_limit=1000)
+    plan = [
+        (1, True, 0), (0, False, 0), (1, False, 0),
+        (0, True, 64), (1, False, 64), (0, False, 0), (1, False, 0),
+        (0, False, 64), (1, False, -64),
+        (0, True, 40), (1, False, 0), (1, False, 40),
+        (0, True, 41), (1, False, 40),
+        (0, False, -120), (1, False, -120),
+        (0, False, 250), (0, False, 0), (1, False, 0),
+    ]
+    orders = [order for order, _, _ in plan]
+    firsts = [first for _, first, _ in plan]
+    rng = random.Random(41)
+    cache = {}
+
+    def sample(g, t, n):
+        if (g, t, n) not in cache:
+            step = -2 if b_window(orders[g], window_of(case, t)) else 0
+            cache[(g, t, n)] = (2048, 1400 + step + round(rng.gauss(0.0, 2.0)))
+        return cache[(g, t, n)]
+
+    def irail(g, t):
+        return (300 + b_share(case, orders[g], t, plan[g][2]), 100)
+
+    events = {(10, 1, 5): (EV_SHOOT, 1)}
+    run_groups(case, len(plan), sample, events=events, orders=orders, firsts=firsts,
+               irail=irail)
+    return case
+
+
+# Reading offsets of the offset case, 0.1 mW per tick with 8 fractional bits,
+# placed away from the reset coefficients on either side and of either sign
+OFFSET_TRUE = {(0, TYPE_LH): OFFS_RESET[TYPE_LH] - 600, (0, TYPE_HL): OFFS_RESET[TYPE_HL] + 900,
+               (1, TYPE_LH): OFFS_RESET[TYPE_LH] + 500, (1, TYPE_HL): -OFFS_RESET[TYPE_HL] // 4}
+OFFSET_BAND = OFFS_RESET[TYPE_LH] // 2
+
+
+def case_offset():
+    """Reading-offset learning from the reset coefficients on both rails and
+    edge types: the first pairs fail the pair limit and still teach, later
+    ones pass. A band change flags one group, so its pair teaches nothing,
+    and learning then goes on from the kept coefficient towards the offset of
+    the new band. A flagged second group is rerun and the pair learns from
+    the rerun."""
+    case = Case("pwrest_offset", rails=2, win_blk=0, settle=2, var_shift=2, k=0x30,
+                var_init=1 << 18, load_delta=1023, nactive=(4, 2), pair_limit=300,
+                offs_shift=1)
+    two_w = 2 * case.win
+    plan = []
+    for delta in (-128, -128, 128, -256, -64, 256, -128, 64):
+        plan.append((0, TYPE_LH, delta, OFFSET_TRUE[(0, TYPE_LH)]))
+    for delta in (-128, 256, -256, 128):
+        plan.append((0, TYPE_HL, delta, OFFSET_TRUE[(0, TYPE_HL)]))
+    for delta in (-64, 128, -128, 64):
+        plan.append((1, TYPE_LH, delta, OFFSET_TRUE[(1, TYPE_LH)]))
+    for delta in (64, -128, 128, -64):
+        plan.append((1, TYPE_HL, delta, OFFSET_TRUE[(1, TYPE_HL)]))
+    band_pair = len(plan)
+    for delta in (-128, -128, 256, -256, 128, -128):
+        plan.append((0, TYPE_LH, delta, OFFSET_BAND))
+    rerun_pair = len(plan) - 2
+
+    sides, orders, firsts, codes = [], [], [], []
+    for number, (rail, kind, delta, coef) in enumerate(plan):
+        total = round(two_w * coef * delta / (256 * case.vset[rail]))
+        repeats = (0, 1, 1) if number == rerun_pair else (0, 1)
+        for position, order in enumerate(repeats):
+            sides.append((rail, kind, delta))
+            orders.append(order)
+            firsts.append(position == 0)
+            codes.append((rail, total))
+
+    def irail(g, t):
+        rail, total = codes[g]
+        share = b_share(case, orders[g], t, total)
+        return (300 + share, 100) if rail == 0 else (300, 100 + share)
+
+    events = {(2 * band_pair, 2, 3): (EV_BAND, 2),
+              (2 * rerun_pair + 1, 1, 6): (EV_DT_WR, 3)}
+    run_groups(case, len(orders), lambda g, t, n: (2000, 1300 + g % 3), events=events,
+               orders=orders, firsts=firsts, irail=irail, sides=sides)
+    case.band_group = 2 * band_pair
+    return case
+
+
+def case_vard():
+    """Pair variance V_D from D = dP1 - dP2: a pair whose groups disagree
+    raises V_D and holds back the test of the next pair that V alone would
+    pass, a PE_VAR_INIT reload resets both variances, and a pair of opposite
+    full-scale groups saturates D."""
+    case = Case("pwrest_vard", win_blk=1, settle=1, var_shift=1, k=0x30, var_init=1 << 20)
+    steps = [(-1, -1), (-3, 1), (-1, -1), (-1, -1), (None, None), (-1, -1)]
+    orders, levels = [], []
+    for pair in steps:
+        for order, step in enumerate(pair):
+            orders.append(order)
+            levels.append(step)
+
+    def sample(g, t, n):
+        in_b = b_window(orders[g], window_of(case, t))
+        if levels[g] is None:
+            high = in_b != (orders[g] == 1)
+            return (4095, 4095 if high else 0)
+        return (2000, 1000 + (levels[g] if in_b else 0))
+
+    firsts = [order == 0 for order in orders]
+    run_groups(case, 6, sample, orders=orders[:6], firsts=firsts[:6])
+    case.period(cmd=CMD_VAR_LOAD)
+    case.period(count=3)
+    run_groups(case, 6, lambda g, t, n: sample(g + 6, t, n), orders=orders[6:],
+               firsts=firsts[6:], lead=2)
+    return case
+
+
+def case_look():
+    """Looks beyond PAIRS in one decision: a steady shallow step that plain K
+    would pass at the third pair is held back by the look factor."""
+    case = Case("pwrest_look", win_blk=0, settle=0, var_shift=15, k=0x30, pairs=2)
+    # dP of each group is vin / 2 for a one-code step, so set V so that X^2
+    # lies between the plain and the raised threshold of the third look
+    dp = 1000
+    raised = min(1.5, LOOK[1] * LOOK[1] / 256.0)
+    ratio = 0.3 * (1.0 + raised) / 2.0
+    case.var_init = int(dp * dp / ratio)
+    orders = [g % 2 for g in range(16)]
+    run_groups(case, 16, lambda g, t, n: (2000, 1000 - (1 if b_window(orders[g],
+                                                                      window_of(case, t)) else 0)),
+               orders=orders, firsts=[g == 0 for g in range(16)])
+    return case
+
+
+def case_vset():
+    """Set-point changes: a change of a regulating rail's code flags the group
+    in W1's settle, in the last period of W4 and in a later settle. A rewrite
+    of the same code, a change on a rail that is off and one in the lead-in
+    flag nothing, and the contrast takes the codes of the boundary that ends
+    W4."""
+    case = Case("pwrest_vset", rails=2, win_blk=0, settle=2, var_shift=2,
+                states=(RAIL_REGULATE, RAIL_OFF), load_delta=1023)
+    events = {
+        (0, 0, -2): (EV_VSET, 810),
+        (1, 3, 31): (EV_VSET, 800),
+        (2, 1, 4): (EV_VSET, 800),
+        (3, 1, 4): (EV_VSET, (1 << 10) | 900),
+        (4, -1, 0): (EV_VSET, 790),
+        (5, 1, -1): (EV_VSET, 800),
+        (6, -1, 0): (EV_STATE, 4 + RAIL_REGULATE),
+        (7, 2, 9): (EV_VSET, (1 << 10) | 950),
+        (9, 3, 20): (EV_VSET, (1 << 10) | 960),
+    }
+    orders = [g % 2 for g in range(10)]
+
+    def irail(g, t):
+        share = b_share(case, orders[g], t, 8)
+        return (300 + share, 100 + share)
+
+    run_groups(case, 10, lambda g, t, n: (2000, 1500 + g), events=events, orders=orders,
+               irail=irail)
+    return case
+
+
 CASES = [case_const, case_ramp, case_quad, case_noise, case_step, case_mirror, case_pool,
-         case_lock, case_lead, case_flags, case_contrast, case_rails, case_abort, case_long]
+         case_lock, case_lead, case_flags, case_contrast, case_rails, case_abort, case_long,
+         case_pair, case_offset, case_vard, case_look, case_vset]
 
 
 # -----------------------------------------------------------------------------
@@ -717,11 +1024,11 @@ CASES = [case_const, case_ramp, case_quad, case_noise, case_step, case_mirror, c
 def check_case(case, results, expected):
     verdicts = [line.split() for line in expected if line.startswith("V ")]
     if case.name == "pwrest_ramp":
-        assert results and all(dp == 0 for dp, _, _ in results), "ramp: dP not zero"
+        assert results and all(dp == 0 for dp, _, _, _ in results), "ramp: dP not zero"
     if case.name == "pwrest_quad":
-        assert results and all(z == 0 for _, z, _ in results), "quadratic: Z not zero"
+        assert results and all(z == 0 for _, z, _, _ in results), "quadratic: Z not zero"
     if case.name == "pwrest_lock":
-        dps = [dp for dp, _, _ in results]
+        dps = [dp for dp, _, _, _ in results]
         assert all(dp != 0 for dp in dps), "lock: no bias"
         assert dps[0] == -dps[1] and dps[2] == -dps[3], "lock: bias does not cancel"
         assert all(v[2] == "0" for v in verdicts), "lock: a verdict on a locked bias"
@@ -730,10 +1037,43 @@ def check_case(case, results, expected):
         single = [5 * int(v[5]) ** 2 * 256 > case.k * case.k * int(v[7]) for v in verdicts[:4]]
         assert not any(single), "pool: a single group would pass"
         assert codes[1] == VERDICT_NONE and codes[3] == VERDICT_B, "pool: not shallow"
-        assert verdicts[4][8] == verdicts[4][5] and verdicts[4][9] == "1", "pool: not cleared"
+        assert verdicts[4][8:10] == ["0", "0"] and verdicts[4][10] == "1", "pool: not cleared"
+        assert int(verdicts[5][8]) == int(verdicts[4][5]) + int(verdicts[5][5]), \
+            "pool: pair not summed"
     if case.name == "pwrest_contrast":
         flags = [v[3] for v in verdicts]
         assert flags == ["1", "0", "0", "1", "1", "0"], f"contrast: flags {flags}"
+    if case.name == "pwrest_pair":
+        pair_flags = [i for i, v in enumerate(verdicts) if v[12] == "1"]
+        tests = [i for i, v in enumerate(verdicts) if v[4] == "1"]
+        group_flags = [i for i, v in enumerate(verdicts) if v[3] == "1"]
+        assert pair_flags == [4, 13, 15], f"pair: pair flags {pair_flags}"
+        assert tests == [2, 6, 8, 11, 18], f"pair: tests {tests}"
+        assert group_flags == [10, 16], f"pair: group flags {group_flags}"
+        for i in pair_flags:
+            assert verdicts[i][7:10] == verdicts[i - 1][7:10], "pair: flagged pair changed S, n or V"
+    if case.name == "pwrest_offset":
+        first = [int(v[17]) for v in verdicts[:16]]
+        flags = [v[12] for v in verdicts[:16] if v[12] == "1"]
+        assert flags and first[-1] != OFFS_RESET[TYPE_LH], "offset: no learning from reset"
+        assert abs(first[-1] - OFFSET_TRUE[(0, TYPE_LH)]) < \
+            abs(OFFS_RESET[TYPE_LH] - OFFSET_TRUE[(0, TYPE_LH)]), "offset: not converging"
+        assert verdicts[case.band_group + 1][17] == verdicts[case.band_group - 1][17], \
+            "offset: a flagged group taught"
+    if case.name == "pwrest_vard":
+        codes = [int(v[2]) for v in verdicts]
+        assert codes[1] == VERDICT_B and codes[5] == VERDICT_NONE and codes[7] == VERDICT_B, \
+            f"vard: verdicts {codes}"
+        plain = pooled_test(int(verdicts[5][8]), 2, case.k, LOOK[0], int(verdicts[3][7]))
+        assert plain, "vard: V alone would hold the pair back too"
+    if case.name == "pwrest_look":
+        codes = [int(v[2]) for v in verdicts if v[4] == "1"]
+        third = verdicts[5]
+        plain = pooled_test(int(third[8]), int(third[9]), case.k, LOOK[0], int(verdicts[3][7]))
+        assert codes[:3] == [VERDICT_NONE] * 3 and plain, f"look: verdicts {codes}"
+    if case.name == "pwrest_vset":
+        flags = [v[3] for v in verdicts]
+        assert flags == ["1", "1", "0", "0", "0", "1", "0", "1", "0", "1"], f"vset: flags {flags}"
 
 
 def main():
