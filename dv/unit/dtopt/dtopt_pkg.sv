@@ -23,6 +23,8 @@ package dtopt_pkg;
     int       step_max;
     int       trim_max;
     int       pairs;
+    int       pairs_max;
+    int       reruns;
     int       conv_r;
     int       backoff;
     bit       period;
@@ -51,6 +53,7 @@ package dtopt_pkg;
     bit       win_flag;
     bit       result;
     bit       group_flag;
+    bit       pair_flag;
     bit       pair_done;
     int       verdict;
   } inputs_t;
@@ -101,12 +104,16 @@ package dtopt_pkg;
     bit [11:0] active;
     bit freeze;
     int decisions;
+    int drops;
+    int stall_cnt[2];
+    bit stalled[2];
 
     // Decision and group in hand
     bit open;
     bit order;
     bit first;
     int pairs_done;
+    int reruns_used;
     int start_timer;
     bit in_flight;
     bit accept_pend;
@@ -126,6 +133,9 @@ package dtopt_pkg;
     int exp_step;
     bit exp_order;
     bit exp_first;
+    int exp_rail;
+    int exp_type;
+    int exp_delta;
     bit exp_abort;
     bit [1:0] exp_fault;
     int skips;
@@ -156,6 +166,8 @@ package dtopt_pkg;
         cm_hl[r]      = 1;
         trim_ptr[r]   = 0;
         settle_cnt[r] = 0;
+        stall_cnt[r]  = 0;
+        stalled[r]    = 0;
       end
       hold          = 0;
       latched_after = 0;
@@ -163,12 +175,14 @@ package dtopt_pkg;
       active        = 0;
       freeze        = 0;
       decisions     = 0;
+      drops         = 0;
       in_flight     = 0;
       accept_pend   = 0;
       open          = 0;
       order         = 0;
       first         = 1;
       pairs_done    = 0;
+      reruns_used   = 0;
       start_timer   = 0;
       member        = 0;
       in_b          = 0;
@@ -256,9 +270,11 @@ package dtopt_pkg;
         groups[EDGES+2*r+t].fresh = 1;
         groups[EDGES+2*r+t].conv  = 0;
       end
-      common[r]   = 1;
-      cm_hl[r]    = 1;
-      trim_ptr[r] = 0;
+      common[r]    = 1;
+      cm_hl[r]     = 1;
+      trim_ptr[r]  = 0;
+      stall_cnt[r] = 0;
+      stalled[r]   = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -497,10 +513,11 @@ package dtopt_pkg;
         skips++;
         return;
       end
-      open       = 1;
-      order      = 0;
-      first      = 1;
-      pairs_done = 0;
+      open        = 1;
+      order       = 0;
+      first       = 1;
+      pairs_done  = 0;
+      reruns_used = 0;
       launch();
     endfunction
 
@@ -532,6 +549,10 @@ package dtopt_pkg;
       exp_step  = step_in.step;
       exp_order = order;
       exp_first = first;
+      exp_rail  = rail;
+      exp_type  = is_common ? (cm_hl[rail] ? 1 : 0) : edge_index % 2;
+      exp_delta = 0;
+      for (int e = 0; e < EDGES; e++) if (member[e]) exp_delta += b[e] - a[e];
       first     = 0;
       in_flight = 1;
       start_timer = 5;
@@ -545,17 +566,49 @@ package dtopt_pkg;
     // -------------------------------------------------------------------------
     // Group end and pooled verdict
     // -------------------------------------------------------------------------
+    // A flagged group reruns in its own order and a flagged pair from its
+    // order-0 group, each counted as one rerun
     function void group_end(inputs_t in);
       in_flight = 0;
-      if (in.group_flag) return;
+      if (in.group_flag || in.pair_flag) begin
+        if (reruns_used >= in.reruns) begin
+          drop_at_limit(in);
+          return;
+        end
+        reruns_used++;
+        if (in.pair_flag) order = 0;
+        return;
+      end
       if (in.pair_done) begin
         pairs_done++;
-        if (in.verdict != 0 || pairs_done >= (in.pairs == 0 ? 1 : in.pairs)) begin
+        if (in.verdict != 0 || pairs_done >= pool_limit(in)) begin
           decide(in);
           return;
         end
       end
       order = !order;
+    endfunction
+
+    // Common mode at its largest step pools up to PAIRS_MAX pairs
+    function int pool_limit(inputs_t in);
+      int pairs = in.pairs == 0 ? 1 : in.pairs;
+      int top = in.step_max == 0 ? 1 : in.step_max;
+      if (is_common && step_in.step >= top && in.pairs_max > pairs) return in.pairs_max;
+      return pairs;
+    endfunction
+
+    // No move and no verdict. The step halves, direction and convergence
+    // are kept, and the turn passes.
+    function void drop_at_limit(inputs_t in);
+      group_t grp = step_in;
+      open       = 0;
+      grp.step   = grp.step > 1 ? grp.step / 2 : 1;
+      grp.fresh  = 0;
+      groups[slot] = grp;
+      if (drops < 65535) drops++;
+      if (stall_cnt[rail] < 255) stall_cnt[rail]++;
+      if (stall_cnt[rail] >= in.conv_r) stalled[rail] = 1;
+      advance(rail);
     endfunction
 
     function void decide(inputs_t in);
@@ -564,6 +617,8 @@ package dtopt_pkg;
       open = 0;
       grp  = step_in;
       if (decisions < 65535) decisions++;
+      stall_cnt[rail] = 0;
+      stalled[rail]   = 0;
       if (in.verdict == VERDICT_B) begin
         if (grp.moved) grp.step = min2(2 * grp.step, limit);
         grp.moved = 1;
