@@ -20,7 +20,6 @@ K_FRAC = 4
 POOL_MAX = 31
 SUM_BITS = 29
 CONTRAST_BITS = 32
-DIFF_BITS = 24
 VAR_BITS = 46
 OFFS_BITS = 16
 OFFS_FRAC = 8
@@ -72,7 +71,7 @@ OFFS_RESET = {TYPE_LH: 2067, TYPE_HL: 2067}
 
 # Look factors for looks beyond PAIRS, 4 fractional bits, entry 0 is 1.0
 LOOK_FRAC = 4
-LOOK = [16, 19, 21, 22, 23, 24, 25, 26, 26, 27, 27, 28, 28, 29, 29, 29]
+LOOK = [16] + [23] * 15
 
 
 def truncate(value):
@@ -178,18 +177,18 @@ def b_window(order, window):
     return window in ((0, 3) if order else (1, 2))
 
 
-def offset_step(error, x, two_w, shift):
-    """Normalized sign step of one coefficient: the error is shifted right by
-    the register shift and the bit lengths of |x| and 2W, less the fractional
-    bits, and takes the sign of x."""
+def offset_step(error, x, win_blk, shift):
+    """Normalized sign step of one coefficient. The shift grows with the bit
+    lengths of |x| - 1 (at least 8) and of WIN, so one step never removes
+    more than 2^-shift of the coefficient's error."""
     if x == 0:
         return 0
-    step = error >> (shift + bit_length(x) + bit_length(two_w) - OFFS_FRAC)
-    return step if x > 0 else -step
+    h = shift + max(bit_length(abs(x) - 1), 8) + bit_length(win_blk) - 2
+    return sign_of(x) * (error >> h)
 
 
-def reading_offset(coef, x, two_w):
-    return (coef * x * two_w) >> OFFS_FRAC
+def reading_offset(coef, x, win_blk):
+    return (coef * x * (win_blk + 1)) >> 2
 
 
 def look_factor(pairs_done, pairs):
@@ -265,13 +264,13 @@ def simulate(case):
         rail, kind = side[0], side[1]
         x = first["delta"] + side[2]
         coef = offs[rail][kind]
-        offset = reading_offset(coef, x, two_w)
+        offset = reading_offset(coef, x, case.win_blk)
         both = first["contrast"] + total
         pair_c = saturate(both, CONTRAST_BITS)
         pair_o = saturate(offset, CONTRAST_BITS)
         flagged = abs(both - offset) > two_w * case.pair_limit
-        offs[rail][kind] = saturate(coef + offset_step(both - offset, x, two_w, case.offs_shift),
-                                    OFFS_BITS)
+        offs[rail][kind] = saturate(coef + offset_step(both - offset, x, case.win_blk,
+                                                       case.offs_shift), OFFS_BITS)
         if flagged:
             return True, False, VERDICT_NONE
 
@@ -283,11 +282,10 @@ def simulate(case):
         for z in (first["z"], z_t):
             v_now = variance_step(v_now, z * z)
         var = v_now
-        last_d = saturate(first["dp"] - dp_t, DIFF_BITS)
-        target = min((5 * last_d * last_d) >> 1, (1 << VAR_BITS) - 1)
-        var_d = variance_step(vd_now, target)
+        last_d = max(-TRUNC_MAX, min(TRUNC_MAX, first["dp"] - dp_t))
+        var_d = min((1 << VAR_BITS) - 1, variance_step(vd_now, (5 * last_d * last_d) >> 1))
         assert 0 <= var < (1 << VAR_BITS) and 0 <= var_d < (1 << VAR_BITS)
-        pairs_done += 1
+        pairs_done = min(pairs_done + 1, POOL_MAX)
         look = look_factor(pairs_done, case.pairs)
         code = VERDICT_NONE
         if pooled_test(pool_sum, pool_n, case.k, look, vmax):
@@ -308,9 +306,10 @@ def simulate(case):
         code = VERDICT_NONE
         pair = pair_flag = False
         if not flagged and order == 0:
-            pending = dict(dp=dp_t, z=z_t, contrast=total, delta=side[2])
+            pending = dict(dp=dp_t, z=z_t, contrast=saturate(total, CONTRAST_BITS), delta=side[2])
         elif not flagged and pending is not None:
-            pair_flag, pair, code = complete_pair(pending, dp_t, z_t, total)
+            pair_flag, pair, code = complete_pair(pending, dp_t, z_t,
+                                                  saturate(total, CONTRAST_BITS))
             pending = None
         assert -(1 << (SUM_BITS - 1)) <= pool_sum < (1 << (SUM_BITS - 1))
         v_out = case.var_init if var is None else var
