@@ -58,7 +58,11 @@ module bvr_opt_ref #(
     input logic                 bvr_opt_group_abort,
     input logic                 bvr_pe_group_begin,
     input logic                 bvr_pe_verdict_vld,
-    input logic [          1:0] bvr_pe_verdict
+    input logic [          1:0] bvr_pe_verdict,
+    input logic                 bvr_opt_group_rail  = 1'b0,
+    input logic                 bvr_opt_group_type  = 1'b0,
+    input logic [         11:0] bvr_opt_group_delta = 12'd0,
+    input logic                 bvr_pe_pair_flag    = 1'b0
 );
 
 `include "bvr_defs.vh"
@@ -77,6 +81,8 @@ module bvr_opt_ref #(
   localparam longint StartDelay   = 5;
   localparam longint AbortSlack   = 8;
   localparam int     PoolMax      = 31;
+  localparam int     StallMax     = 255;
+  localparam int     CountMax     = 65535;
   localparam longint CloseLag     = 100;
   localparam longint ReadbackWait = 4000;
   localparam longint StatusLag    = 320;
@@ -100,6 +106,31 @@ module bvr_opt_ref #(
 
   localparam int OrderAbba = 0;
   localparam int OrderBaab = 1;
+
+  // ---------------------------------------------------------------------------
+  // Pair test, reading offset and look factor
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] RegPePair   = 12'h0CC;
+  localparam logic [11:0] RegPeOffs0  = 12'h0D0;
+  localparam logic [11:0] RegPeOffs1  = 12'h0D4;
+  localparam logic [11:0] RegPePairC  = 12'h0D8;
+  localparam logic [11:0] RegPePairO  = 12'h0DC;
+  localparam logic [11:0] RegPeVarDLo = 12'h0E0;
+  localparam logic [11:0] RegPeVarDHi = 12'h0E4;
+  localparam logic [11:0] RegPeD      = 12'h0E8;
+  localparam int          PairFlagBit = 21;
+  localparam int          StalledLsb  = 4;
+  localparam int          DropsLsb    = 16;
+  localparam int          IrqStalled  = 5;
+
+  localparam logic [31:0] PePairReset = 32'h0002_0190;
+  localparam longint     OffsReset[2] = '{64'sd2067, 64'sd2067};
+  localparam int          LookFrac    = 4;
+  localparam int          LookLast    = 15;
+  localparam int          Look[16]    = '{16, 23, 23, 23, 23, 23, 23, 23, 23, 23, 23, 23, 23, 23,
+                                          23, 23};
+  localparam longint      VarMax      = (64'sd1 <<< 46) - 1;
+  localparam longint      DiffMax     = 64'sd8388607;
 
   // Group codes per rail: 0 and 1 are the common LH and HL groups, 2 + e is
   // edge e
@@ -141,6 +172,9 @@ module bvr_opt_ref #(
   int     lead_checked;
   int     edges_checked;
   int     pair_cnt;
+  int     pair_flag_cnt;
+  int     side_checked;
+  int     pe_pair_checked;
   int     inconclusive_cnt;
   bit     busy;
   bit     converged;
@@ -186,6 +220,8 @@ module bvr_opt_ref #(
   logic [31:0] opt_pool_live;
   logic [31:0] contrast_shadow;
   logic [31:0] contrast_live;
+  logic [31:0] pe_pair_shadow;
+  logic [31:0] pe_pair_live;
   logic [31:0] band_shadow [2];
   logic [31:0] band_live   [2];
   logic [31:0] fe_range_shadow[Channels];
@@ -248,6 +284,22 @@ module bvr_opt_ref #(
 
   function automatic longint contrast_limit();
     return longint'(contrast_live[15:0]);
+  endfunction
+
+  function automatic int pairs_max();
+    return int'(opt_pool_live[7:4]);
+  endfunction
+
+  function automatic int rerun_limit();
+    return int'(opt_pool_live[19:16]);
+  endfunction
+
+  function automatic longint pair_load_limit();
+    return longint'(pe_pair_live[15:0]);
+  endfunction
+
+  function automatic int offs_shift();
+    return int'(pe_pair_live[19:16]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -528,8 +580,25 @@ module bvr_opt_ref #(
   longint    b_from;
   longint    last_end;
 
-  // Estimator variance
+  // Estimator variances, the order-0 group held for its pair, and the
+  // learned reading offsets per rail and edge type
   longint    variance;
+  longint    var_d;
+  bit        pend_valid;
+  longint    pend_dp;
+  longint    pend_z;
+  longint    pend_c[3];
+  longint    offs[2][2];
+  longint    last_d;
+  longint    shown_pair_c;
+  longint    shown_pair_o;
+  int        reruns_used;
+
+  // Drops at the rerun limit and the stall status
+  int        limit_drops;
+  int        stall_cnt[2];
+  bit        stalled[2];
+  bit        irq_stalled;
 
   function automatic string edge_name(input int e);
     return $sformatf("%s%0d", (e % 2 != 0) ? "HL" : "LH", e / 2);
@@ -567,6 +636,8 @@ module bvr_opt_ref #(
   function automatic void restart_rail(input int r);
     for (int g = 0; g < GroupCodes; g++) fresh_group(r, g);
     in_trim[r]      = 1'b0;
+    stall_cnt[r]    = 0;
+    stalled[r]      = 1'b0;
     next_hl[r]      = 1'b1;
     trim_next[r]    = 0;
     conv_rail[r]    = 1'b0;
@@ -582,6 +653,8 @@ module bvr_opt_ref #(
     cur_pair    = 0;
     pooled_sum  = 0;
     pooled_n    = 0;
+    pend_valid  = 1'b0;
+    reruns_used = 0;
     dec_started = 1'b0;
   endfunction
 
@@ -618,6 +691,7 @@ module bvr_opt_ref #(
       if (longint'(value) != shown_sum)
         mismatch($sformatf("PE_SUM %0d, expected %0d", value, shown_sum));
     end
+    if (bvr_paddr_i >= RegPeOffs0 && bvr_paddr_i <= RegPeD) pair_snoop(bvr_paddr_i, bvr_prdata_o);
     if (bvr_paddr_i == BVR_REG_PE_LOADC) begin
       loadc_checked++;
       if (longint'(value) == shown_loadc) loadc_exact++;
@@ -625,6 +699,27 @@ module bvr_opt_ref #(
       if (longint'(value) != shown_loadc)
         mismatch($sformatf("PE_LOADC %0d, expected %0d", value, shown_loadc));
     end
+  endfunction
+
+  // Pair registers after a result: offsets, the last pair's C1 + C2 and O,
+  // V_D and the last clean pair's D
+  function automatic void pair_snoop(input logic [11:0] addr, input logic [31:0] data);
+    logic [31:0] want;
+    logic [63:0] var_bits;
+    var_bits = 64'(var_d);
+    case (addr)
+      RegPeOffs0:  want = {16'(offs[0][1]), 16'(offs[0][0])};
+      RegPeOffs1:  want = {16'(offs[1][1]), 16'(offs[1][0])};
+      RegPePairC:  want = 32'(shown_pair_c);
+      RegPePairO:  want = 32'(shown_pair_o);
+      RegPeVarDLo: want = var_bits[31:0];
+      RegPeVarDHi: want = {18'd0, var_bits[45:32]};
+      RegPeD:      want = 32'(last_d);
+      default:     return;
+    endcase
+    if (RAILS == 1 && addr == RegPeOffs1) return;
+    pe_pair_checked++;
+    if (data != want) mismatch($sformatf("register 0x%03h reads 0x%08h, expected 0x%08h", addr, data, want));
   endfunction
 
   // Estimator state seen from the starts, results and aborts
@@ -768,7 +863,21 @@ module bvr_opt_ref #(
                            r, bvr_prdata_o[BVR_OPT_TRIM_SETTLED_LSB+r], settled_rail[r],
                            decision_cnt));
       if (settled_rail[r]) settled_checked++;
+      if (bvr_prdata_o[StalledLsb+r] != stalled[r])
+        mismatch($sformatf("OPT_STATUS STALLED of rail %0d %0d, expected %0d after %0d drops in a row",
+                           r, bvr_prdata_o[StalledLsb+r], stalled[r], stall_cnt[r]));
     end
+  endfunction
+
+  function automatic void drops_snoop();
+    if (!(bvr_psel_i && bvr_penable_i && bvr_pready_o && !bvr_pwrite_i && !bvr_pslverr_o)) return;
+    if (!status_steady()) return;
+    if (bvr_paddr_i == BVR_REG_OPT_DECISIONS && int'(bvr_prdata_o[DropsLsb+:16]) != limit_drops)
+      mismatch($sformatf("OPT_DECISIONS DROPS %0d, expected %0d", bvr_prdata_o[DropsLsb+:16],
+                         limit_drops));
+    if (bvr_paddr_i == BVR_REG_IRQ_STATUS && bvr_prdata_o[IrqStalled] != irq_stalled)
+      mismatch($sformatf("IRQ_STATUS STALLED %0d, expected %0d", bvr_prdata_o[IrqStalled],
+                         irq_stalled));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -813,10 +922,54 @@ module bvr_opt_ref #(
       reversal(r, code);
     end
     groups[r][code].conv = groups[r][code].counting && groups[r][code].run >= conv_runs();
+    stall_cnt[r] = 0;
+    stalled[r]   = 1'b0;
 
     advance_from(r, code);
     check_common(r);
     if (RAILS == 2) serve_rail = 1 - r;
+  endfunction
+
+  // Drop at the rerun limit: no move, the step halves with the direction and
+  // the convergence count kept, and the turn passes as after a decision
+  function automatic void drop_at_limit(input int r, input int code);
+    groups[r][code].step = (groups[r][code].step > 1) ? groups[r][code].step / 2 : 1;
+    if (limit_drops < CountMax) limit_drops++;
+    if (stall_cnt[r] < StallMax) stall_cnt[r]++;
+    if (stall_cnt[r] >= conv_runs()) begin
+      if (!stalled[r]) irq_stalled = 1'b1;
+      stalled[r] = 1'b1;
+    end
+    if (trace)
+      $display("[%0d] bvr_opt_ref: %s dropped at the rerun limit, step %0d, %0d in a row", cycle_q,
+               group_name(code), groups[r][code].step, stall_cnt[r]);
+    advance_from(r, code);
+    check_common(r);
+    if (RAILS == 2) serve_rail = 1 - r;
+  endfunction
+
+  // Side band of a start: edge type and summed B - A of the group
+  function automatic int group_type(input int code);
+    if (code == GroupLh) return 0;
+    if (code == GroupHl) return 1;
+    return (code - 2) % 2;
+  endfunction
+
+  function automatic int group_delta();
+    int sum;
+    sum = 0;
+    for (int e = 0; e < Edges; e++) if (cur_members[e]) sum += set_b[e] - set_a[e];
+    return sum;
+  endfunction
+
+  // Pairs a decision may pool before it ends inconclusive
+  function automatic int pool_limit();
+    int pairs;
+    pairs = pair_limit();
+    if (cur_code < 2 && groups[cur_rail][cur_code].step >= max_step(cur_code) &&
+        pairs_max() > pairs)
+      return pairs_max();
+    return pairs;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -992,6 +1145,7 @@ module bvr_opt_ref #(
   int     delta_state;
   int     contrast_state;
   longint last_contrast;
+  longint shift_contrast[3];
   longint rail_contrast[2];
 
   function automatic int agree(input int above, input int shifts);
@@ -1032,26 +1186,84 @@ module bvr_opt_ref #(
       if (above) delta_above++;
       if (labs(power) > 2 * w * contrast_limit()) contrast_above++;
       if (shift == 0) last_contrast = power;
+      shift_contrast[shift+1] = power;
     end
     delta_state    = agree(delta_above, 3);
     contrast_state = agree(contrast_above, 3);
   endfunction
 
-  // Pooled test over the clean groups of the decision
-  function automatic int pooled_verdict();
+  // Pooled test over the clean pairs of the decision, with K raised by the
+  // look factor beyond PAIRS and the larger variance from before the pair
+  function automatic int look_factor(input int looks);
+    if (looks <= pair_limit()) return Look[0];
+    return Look[(looks - pair_limit() > LookLast) ? LookLast : looks - pair_limit()];
+  endfunction
+
+  function automatic int pooled_verdict(input int looks, input longint vmax);
     logic signed [127:0] lhs;
     logic signed [127:0] rhs;
     longint              k;
-    k   = longint'(pe_cfg_live[31:24]);
-    lhs = 128'sd5 * 128'(pooled_sum) * 128'(pooled_sum) * 128'sd256;
-    rhs = 128'(pooled_n) * 128'(k) * 128'(k) * 128'(variance);
+    k   = longint'(pe_cfg_live[31:24]) * longint'(look_factor(looks));
+    lhs = 128'sd5 * 128'(pooled_sum) * 128'(pooled_sum) * 128'sd256 * 128'sd256;
+    rhs = 128'(pooled_n) * 128'(k) * 128'(k) * 128'(vmax);
     if (pooled_sum < 0 && lhs > rhs) return VerdictB;
     if (pooled_sum > 0 && lhs > rhs) return VerdictA;
     return VerdictNone;
   endfunction
 
+  // Pair test on C1 + C2 against the learned offset, at the rail-current
+  // shifts of the load tests. Returns 2 when flagged at every shift, 1 when
+  // the shifts disagree, 0 when clean.
+  function automatic int pair_test(input longint offset, input longint w);
+    int above;
+    above = 0;
+    for (int k = 0; k < 3; k++)
+      if (labs(pend_c[k] + shift_contrast[k] - offset) > 2 * w * pair_load_limit()) above++;
+    return agree(above, 3);
+  endfunction
+
+  function automatic int bit_length(input longint value);
+    int n;
+    n = 0;
+    for (longint v = labs(value); v != 0; v = v >>> 1) n++;
+    return n;
+  endfunction
+
+  function automatic longint saturate(input longint value, input int bits);
+    longint top;
+    top = (64'sd1 <<< (bits - 1)) - 1;
+    if (value > top) return top;
+    if (value < -top - 1) return -top - 1;
+    return value;
+  endfunction
+
+  // Normalized sign step. The shift grows with the bit lengths of |x| - 1
+  // (at least 8) and of WIN, so one step never removes more than
+  // 2^-OFFS_SHIFT of the coefficient's error.
+  function automatic void learn_offset(input int r, input int t, input longint error,
+                                       input longint x);
+    longint step;
+    int     h;
+    int     x_bits;
+    if (x == 0) return;
+    x_bits = bit_length(labs(x) - 1);
+    h      = offs_shift() + ((x_bits > 8) ? x_bits : 8) + bit_length(longint'(pe_cfg_live[4:0])) - 2;
+    step   = error >>> h;
+    if (x < 0) step = -step;
+    offs[r][t] = saturate(offs[r][t] + step, 16);
+  endfunction
+
   function automatic void process_group(input longint n_end, input int design_verdict,
-                                        input bit have_readback, input bit readback_flag);
+                                        input bit have_readback, input bit readback_flag,
+                                        input bit design_pair_flag);
+    longint    offset;
+    longint    x;
+    longint    vmax;
+    longint    target;
+    int        pair_state;
+    bit        pair_flag;
+    bit        pair_ran;
+    bit        limit_drop;
     longint    slot_len;
     longint    w;
     longint    g;
@@ -1096,20 +1308,58 @@ module bvr_opt_ref #(
       mismatch($sformatf("group %s ends in period %0d, it began in period %0d", group_name(cur_code),
                          n_end, began_at));
 
-    // Pooling and the test after each whole pair
-    verdict = VerdictNone;
-    decided = 1'b0;
-    if (!flag) begin
-      if (pooled_n < PoolMax) begin
-        pooled_sum += dp;
-        pooled_n++;
-      end
-      if (cur_order == OrderBaab) begin
+    // An order-0 group waits for its pair. The pair is tested on its load
+    // contrast and teaches the offset, and a clean pair enters the pool and
+    // both variances and runs the pooled test.
+    verdict    = VerdictNone;
+    decided    = 1'b0;
+    pair_flag  = 1'b0;
+    pair_ran   = 1'b0;
+    limit_drop = 1'b0;
+    if (!flag && cur_order == OrderAbba) begin
+      pend_valid = 1'b1;
+      pend_dp    = dp;
+      pend_z     = z;
+      pend_c     = shift_contrast;
+    end else if (!flag && pend_valid) begin
+      x            = 2 * longint'(group_delta());
+      offset       = (offs[cur_rail][group_type(cur_code)] * x * (longint'(pe_cfg_live[4:0]) + 1)) >>> 2;
+      pair_state   = pair_test(offset, w);
+      pair_flag    = (pair_state == 2) || (pair_state == 1 && design_pair_flag);
+      shown_pair_c = saturate(pend_c[1] + shift_contrast[1], 32);
+      shown_pair_o = saturate(offset, 32);
+      if (pair_state != 1 && pair_flag != design_pair_flag)
+        mismatch($sformatf("group %s pair flag %0d, expected %0d (C1 + C2 %0d, O %0d)",
+                           group_name(cur_code), design_pair_flag, pair_flag,
+                           pend_c[1] + shift_contrast[1], offset));
+      learn_offset(cur_rail, group_type(cur_code), pend_c[1] + shift_contrast[1] - offset, x);
+      if (!pair_flag) begin
+        vmax = (var_d > variance) ? var_d : variance;
+        for (int k = 0; k < 2; k++)
+          if (pooled_n < PoolMax) begin
+            pooled_sum += (k == 0) ? pend_dp : dp;
+            pooled_n++;
+          end
+        variance = variance + ((pend_z * pend_z - variance) >>> int'(pe_cfg_live[19:16]));
+        variance = variance + ((z * z - variance) >>> int'(pe_cfg_live[19:16]));
+        last_d   = pend_dp - dp;
+        if (last_d > DiffMax) last_d = DiffMax;
+        if (last_d < -DiffMax) last_d = -DiffMax;
+        target   = (5 * last_d * last_d) >>> 1;
+        var_d    = var_d + ((target - var_d) >>> int'(pe_cfg_live[19:16]));
+        if (var_d > VarMax) var_d = VarMax;
+        pair_ran = 1'b1;
         pair_cnt++;
-        verdict = pooled_verdict();
-        decided = (verdict != VerdictNone) || (cur_pair + 1 >= pair_limit());
+        verdict  = pooled_verdict(cur_pair + 1, vmax);
+        decided  = (verdict != VerdictNone) || (cur_pair + 1 >= pool_limit());
+      end else begin
+        pair_flag_cnt++;
       end
-      variance = variance + ((z * z - variance) >>> int'(pe_cfg_live[19:16]));
+      pend_valid = 1'b0;
+    end
+    if (flag || pair_flag) begin
+      if (reruns_used >= rerun_limit()) limit_drop = 1'b1;
+      else reruns_used++;
     end
 
     // Status of the result and of the decision so far
@@ -1118,19 +1368,20 @@ module bvr_opt_ref #(
                    (last_contrast < -64'sd2147483648) ? -64'sd2147483648 : last_contrast;
     shown_valid  = 1'b1;
     if (have_readback) begin
-      if (readback_word[BVR_PE_ORDER] != cur_order[0] ||
-          readback_word[BVR_PE_PAIR] != (!flag && cur_order == OrderBaab) ||
+      if (readback_word[BVR_PE_ORDER] != cur_order[0] || readback_word[BVR_PE_PAIR] != pair_ran ||
+          readback_word[PairFlagBit] != pair_flag ||
           int'(readback_word[BVR_PE_POOL_N_LSB+:5]) != pooled_n)
-        mismatch($sformatf("PE_STATUS 0x%08h after group %s, expected order %0d, pair %0d, n %0d",
-                           readback_word, group_name(cur_code), cur_order,
-                           !flag && cur_order == OrderBaab, pooled_n));
+        mismatch($sformatf("PE_STATUS 0x%08h after group %s, expected order %0d, pair %0d, pair flag %0d, n %0d",
+                           readback_word, group_name(cur_code), cur_order, pair_ran, pair_flag,
+                           pooled_n));
     end
 
     if (trace)
-      $display("[%0d] bvr_opt_ref: %s %s pair %0d A %p B %p flag %0d (%s) C %0d (%0d, %0d) dP %0d pooled %0d over %0d, verdict %0d, step %0d %s",
+      $display("[%0d] bvr_opt_ref: %s %s pair %0d A %p B %p flag %0d (%s) C %0d (%0d, %0d) dP %0d pair flag %0d C1 + C2 %0d O %0d offsets %p pooled %0d over %0d, V %0d V_D %0d, reruns %0d, verdict %0d, step %0d %s",
                cycle_q, group_name(cur_code), (cur_order == OrderAbba) ? "A-B-B-A" : "B-A-A-B",
                cur_pair, set_a, set_b, flag, why, last_contrast, rail_contrast[0],
-               rail_contrast[1], dp, pooled_sum, pooled_n, verdict,
+               rail_contrast[1], dp, pair_flag, shown_pair_c, shown_pair_o, offs, pooled_sum,
+               pooled_n, variance, var_d, reruns_used, verdict,
                groups[cur_rail][cur_code].step,
                groups[cur_rail][cur_code].shorter ? "shorter" : "longer");
 
@@ -1154,8 +1405,14 @@ module bvr_opt_ref #(
       decide(cur_rail, cur_code, verdict);
       drop_decision();
       choose_group();
+    end else if (limit_drop) begin
+      drop_at_limit(cur_rail, cur_code);
+      drop_decision();
+      choose_group();
     end else begin
-      if (!flag && cur_order == OrderBaab) begin
+      if (pair_flag) begin
+        cur_order = OrderAbba;
+      end else if (!flag && cur_order == OrderBaab) begin
         cur_pair++;
         cur_order = OrderAbba;
       end else if (!flag) begin
@@ -1334,6 +1591,7 @@ module bvr_opt_ref #(
   longint             verdict_at;
   longint             verdict_end;
   int                 verdict_code;
+  bit                 verdict_pair_flag;
   longint             close_at;
   longint             close_period;
 
@@ -1382,6 +1640,11 @@ module bvr_opt_ref #(
     lead_checked         = 0;
     edges_checked        = 0;
     pair_cnt             = 0;
+    pair_flag_cnt        = 0;
+    side_checked         = 0;
+    pe_pair_checked      = 0;
+    limit_drops          = 0;
+    irq_stalled          = 1'b0;
     inconclusive_cnt     = 0;
     busy                 = 1'b0;
     status_checked       = 0;
@@ -1402,6 +1665,7 @@ module bvr_opt_ref #(
     dt_cfg_shadow        = BVR_RESET_DT_CFG;
     opt_pool_shadow      = BVR_RESET_OPT_POOL;
     contrast_shadow      = BVR_RESET_PE_CONTRAST;
+    pe_pair_shadow       = PePairReset;
     for (int r = 0; r < 2; r++) band_shadow[r] = BVR_RESET_ERR_BAND;
     for (int c = 0; c < Channels; c++) begin
       fe_range_shadow[c] = (c < BVR_FE_CH_IPH) ? BVR_RESET_FE_ERR_RANGE :
@@ -1423,6 +1687,7 @@ module bvr_opt_ref #(
     dt_cfg_live          = dt_cfg_shadow;
     opt_pool_live        = opt_pool_shadow;
     contrast_live        = contrast_shadow;
+    pe_pair_live         = pe_pair_shadow;
     band_live            = band_shadow;
     fe_range_live        = fe_range_shadow;
     fe_chan_live         = fe_chan_shadow;
@@ -1430,6 +1695,12 @@ module bvr_opt_ref #(
     sw_dt_write          = 1'b0;
     sw_write_seen        = 1'b0;
     variance             = longint'(BVR_RESET_PE_VAR_INIT);
+    var_d                = longint'(BVR_RESET_PE_VAR_INIT);
+    last_d               = 0;
+    shown_pair_c         = 0;
+    shown_pair_o         = 0;
+    for (int r = 0; r < 2; r++)
+      for (int t = 0; t < 2; t++) offs[r][t] = (r < RAILS) ? OffsReset[t] : 0;
     verdict_open         = 1'b0;
     close_at             = -1;
     opt_en_q             = 1'b0;
@@ -1520,6 +1791,8 @@ module bvr_opt_ref #(
     if (addr == BVR_REG_OPT_POOL) opt_pool_shadow = merge(opt_pool_shadow, bvr_pwdata_i, bvr_pstrb_i);
     if (addr == BVR_REG_PE_CONTRAST)
       contrast_shadow = merge(contrast_shadow, bvr_pwdata_i, bvr_pstrb_i);
+    if (addr == RegPePair) pe_pair_shadow = merge(pe_pair_shadow, bvr_pwdata_i, bvr_pstrb_i);
+    if (addr == BVR_REG_IRQ_STATUS && bvr_pstrb_i[0] && bvr_pwdata_i[IrqStalled]) irq_stalled = 1'b0;
     for (int r = 0; r < RAILS; r++)
       if (addr == BVR_REG_RAIL_BASE + BVR_REG_RAIL_STRIDE * 12'(r) + BVR_RREG_ERR_BAND)
         band_shadow[r] = merge(band_shadow[r], bvr_pwdata_i, bvr_pstrb_i);
@@ -1596,10 +1869,14 @@ module bvr_opt_ref #(
         dt_cfg_live     = dt_cfg_shadow;
         opt_pool_live   = opt_pool_shadow;
         contrast_live   = contrast_shadow;
+        pe_pair_live    = pe_pair_shadow;
         band_live       = band_shadow;
         fe_range_live   = fe_range_shadow;
         fe_chan_live    = fe_chan_shadow;
-        if (var_reload) variance = longint'(var_init_shadow);
+        if (var_reload) begin
+          variance = longint'(var_init_shadow);
+          var_d    = longint'(var_init_shadow);
+        end
         var_reload = 1'b0;
         written = store_writes();
         if ((written & cur_members) != '0 && dec_started) begin
@@ -1714,6 +1991,13 @@ module bvr_opt_ref #(
           if (bvr_opt_group_first == dec_started)
             mismatch($sformatf("group %s start marked first %0d, expected %0d", group_name(cur_code),
                                bvr_opt_group_first, !dec_started));
+          side_checked++;
+          if (int'(bvr_opt_group_rail) != cur_rail || int'(bvr_opt_group_type) != group_type(cur_code) ||
+              int'($signed(bvr_opt_group_delta)) != group_delta())
+            mismatch($sformatf("group %s start side band rail %0d type %0d delta %0d, expected %0d %0d %0d",
+                               group_name(cur_code), bvr_opt_group_rail, bvr_opt_group_type,
+                               $signed(bvr_opt_group_delta), cur_rail, group_type(cur_code),
+                               group_delta()));
           if (bvr_opt_group_first) shown_sum = 0;
           dec_started = 1'b1;
           if (trace)
@@ -1742,6 +2026,7 @@ module bvr_opt_ref #(
         verdict_at   = cycle_q;
         verdict_end  = period_idx;
         verdict_code = int'(bvr_pe_verdict);
+        verdict_pair_flag = bvr_pe_pair_flag;
         if (cycle_q - boundary_at[slot(period_idx)] != VerdictDelay)
           mismatch($sformatf("verdict %0d cycles after the boundary", cycle_q - boundary_at[slot(period_idx)]));
       end
@@ -1751,10 +2036,11 @@ module bvr_opt_ref #(
         if (int'(bvr_prdata_o[1:0]) != verdict_code)
           mismatch($sformatf("PE_STATUS verdict %0d, verdict net %0d", bvr_prdata_o[1:0], verdict_code));
         readback_word = bvr_prdata_o;
-        process_group(verdict_end, verdict_code, 1'b1, bvr_prdata_o[BVR_PE_GROUP_FLAG]);
+        process_group(verdict_end, verdict_code, 1'b1, bvr_prdata_o[BVR_PE_GROUP_FLAG],
+                      verdict_pair_flag);
       end else if (verdict_open && cycle_q > verdict_at + ReadbackWait) begin
         verdict_open = 1'b0;
-        process_group(verdict_end, verdict_code, 1'b0, 1'b0);
+        process_group(verdict_end, verdict_code, 1'b0, 1'b0, verdict_pair_flag);
       end
       busy = verdict_open;
       if (bvr_pe_verdict_vld || bvr_opt_group_abort) est_busy = 1'b0;
@@ -1762,6 +2048,7 @@ module bvr_opt_ref #(
 
       // Status reads against the model
       status_snoop();
+      drops_snoop();
       result_snoop();
     end
 
