@@ -692,9 +692,14 @@ monitor windows of ``W`` periods with the same window flags, so the optimizer
 can see a clean window pass.
 
 The optimizer starts a group with a one-cycle pulse (``bvr_opt_group_start``)
-that carries the group's order (``bvr_opt_group_order``) and a mark for the
-first group of a decision (``bvr_opt_group_first``). The estimator accepts the
-start when it is not busy and ignores it otherwise. It is busy
+that carries the group's order (``bvr_opt_group_order``), a mark for the
+first group of a decision (``bvr_opt_group_first``), the group's rail
+(``bvr_opt_group_rail``), its edge type (``bvr_opt_group_type``, 0 for LH and
+1 for HL edges) and its dead-time difference ``delta``
+(``bvr_opt_group_delta``, 12 bits signed), the sum over the group's edges of B
+less A in ticks. The estimator accepts the start when it is not busy and
+ignores it otherwise, and it keeps the values of the accepted start for the
+group's result. It is busy
 (``bvr_pe_busy``) from the cycle after the accept through the cycle of the
 group result (section 10.5) or of an abort. A group runs in one of the two
 orders below, and the estimator tells the optimizer at which period boundaries
@@ -742,7 +747,8 @@ still open when the group begins is dropped without a report.
 ---------------
 
 From the window sums, the contrasts below are formed exactly, shifted right
-arithmetically by 8 and saturated to ``+-(2^23 - 1)``.
+arithmetically by 8 and saturated to ``+-(2^23 - 1)``. Every rule below uses
+these truncated values.
 
 =====  =============================  =============================
 Order  dP (B windows less A windows)  Z
@@ -752,27 +758,62 @@ Order  dP (B windows less A windows)  Z
 =====  =============================  =============================
 
 ``Z`` is free of the level, of the A-to-B step and of linear and quadratic
-drift, and its variance is five times that of ``dP``. With the truncated
-values, the running variance is ``V <- V + floor((Z^2 - V) / 2^VAR_SHIFT)``, a
-46-bit value updated only by clean groups. ``V`` reads ``VAR_INIT`` after reset
-and after a write to ``PE_VAR_INIT`` goes live, until the next clean group.
+drift, and its variance is five times that of ``dP``.
 
-The estimator also keeps the pooled sum ``S`` of the truncated ``dP`` of the
-clean groups of the current decision and their count ``n``. Both are cleared
-at the accept of a start marked first, and that group then adds to them as any
-other. A clean group adds its ``dP`` to ``S`` and one to ``n``. A flagged group
-changes neither. ``n`` saturates at 31, and a clean group that finds ``n`` at
-31 leaves ``S`` unchanged. ``S`` is a 29-bit signed value.
+The statistics advance by pairs. A pair is a clean group of order 0 followed
+by a clean group of order 1 of the same decision. A flagged group of either
+order changes none of the values of this section, so the rerun of a flagged
+group continues the pair it belongs to. A clean group of order 0 is held
+pending with its ``dP``, ``Z``, ``C`` and ``delta``, and it replaces any group
+already pending. The pending group is dropped at the accept of a start marked
+first and when a pair completes. A clean group of order 1 completes a pair
+with the pending group, and the pair load test of section 10.4 then decides
+whether the pair is clean or flagged. A clean group of order 1 that finds no
+group pending completes no pair and changes nothing.
 
-A clean group of order 1 completes a pair, and the pooled test then runs on
-``S`` and ``n`` including that group, with ``V`` from before that group's
-update and ``k = K / 16``. In integers, the test holds when
+For the current decision the estimator keeps the pooled sum ``S`` of the
+``dP`` of the groups of its clean pairs, their count ``n`` and the number
+``j`` of its clean pairs. All three, and the pending group, are cleared at the
+accept of a start marked first. ``S`` is a 29-bit signed value, and ``n`` and
+``j`` saturate at 31. The running variances ``V`` and ``V_D`` are 46-bit
+values. Both read ``VAR_INIT`` after reset and after a write to
+``PE_VAR_INIT`` goes live, until the next clean pair.
 
-``5 * S^2 * 256 > n * K^2 * V``
+A clean pair, with ``dP1`` and ``Z1`` from its order-0 group and ``dP2`` and
+``Z2`` from its order-1 group, updates the values in the steps below. Each
+update uses the values as they stand after the one above it, and a flagged
+pair makes none of them.
 
-and the verdict is "B better" when ``S < 0`` and the test holds, "A better"
-when ``S > 0`` and the test holds, and inconclusive otherwise. A clean group of
-order 0 and a flagged group of either order run no test.
+====  ========================================================================
+Step  Update
+====  ========================================================================
+1     For ``dP1`` and then ``dP2``: when ``n < 31``, ``S <- S + dP`` and
+      ``n <- n + 1``, and otherwise neither changes
+2     ``V <- V + floor((Z1^2 - V) / 2^VAR_SHIFT)``, and then
+      ``V <- V + floor((Z2^2 - V) / 2^VAR_SHIFT)``
+3     ``D = dP1 - dP2`` saturated to ``+-(2^23 - 1)``, and
+      ``V_D <- min(2^46 - 1, V_D + floor((floor(5 D^2 / 2) - V_D) / 2^VAR_SHIFT))``
+4     ``j <- j + 1``, saturating at 31
+====  ========================================================================
+
+``D`` is free of the level, of the A-to-B step and of linear drift. With the
+random lead-in its variance is twice that of ``dP`` for a disturbance that the
+lead-in decorrelates, so ``5 D^2 / 2`` is on the scale of ``Z^2``, and ``V_D``
+sees a disturbance near the window rate that ``Z`` misses.
+
+After the updates the pooled test runs on ``S`` and ``n`` with
+``Vmax = max(V, V_D)`` taken before step 2, and with ``K`` scaled by the look
+factor ``T``. ``T`` is entry ``min(max(j - P, 0), 15)`` of the look table
+``BVR_LOOK_K`` (section 11.1), with ``j`` after step 4 and ``P = PAIRS``
+(``OPT_POOL``, 0 acting as 1). Entry 0 is 1.0, so the first ``P`` pairs of a
+decision test against ``K`` itself. ``K`` and ``T`` each carry 4 fractional
+bits, and in integers the test holds when
+
+``5 * S^2 * 2^16 > n * (K * T)^2 * Vmax``
+
+The verdict is "B better" when ``S < 0`` and the test holds, "A better" when
+``S > 0`` and the test holds, and inconclusive otherwise. A flagged pair runs
+no test.
 
 10.4 Flags
 ----------
@@ -790,6 +831,9 @@ Error band                 Error sample of a rail in REGULATE with
                            ``|error| > ERR_BAND``
 Rail state                 Any state change, or any rail in SOFT_START
 Phase count, load band     Any change
+Set point                  A cycle in which a rail is in REGULATE and its
+                           set-point code (``bvr_vset_code_o``) differs from
+                           the code of the cycle before
 Shoot-through, DT_CMD and  Any event (``bvr_prot_shoot``) or write
 FLOOR writes
 Rejects                    Input V and I rejects of the window's accumulated
@@ -803,7 +847,9 @@ A rail's window current sum is the sum of the ``IRAIL`` values published
 during the window's accumulated periods (one per period). W1, and the first
 monitor window after reset or an abort, have no previous window for the load
 test. Rejects in settle periods enter no window, because held samples there
-are not accumulated.
+are not accumulated. A set-point ramp on a regulating rail moves input power
+by watts while the error stays in band and the rail current, and so ``C``,
+stays flat, which is why the set point is a source of its own.
 
 A group is flagged when any of its four windows is flagged, so every event of
 the table counts from the boundary that starts W1's settle to the boundary
@@ -824,39 +870,107 @@ windows and over its A windows. ``C`` is in units of 0.1 mW x period, and
 windows. The group is flagged when ``|C| > 2W x LIMIT``, with ``LIMIT``
 (``PE_CONTRAST``) in 0.1 mW.
 
-The reset value of ``LIMIT`` is 4,000 (400 mW). It is set by the contrast of
-groups at a steady load, which is not noise alone. The phase currents are
-sampled in the high-side pulse, and a dead-time step moves the measured rail
-current. In the six-phase convergence tests at 0.8 V and ``W`` = 256, with
-steps up to 64 ticks, ``|C| / 2W`` of steady-load groups reached
-310 mW at 20 A and 134 mW at 60 A, largest on the groups with the largest
-steps and input-power changes, and it stayed within about 50 mW on most
-groups with small steps. A contrast that comes from the group's own B setting
-flags every rerun of the group, and the decision then never ends, so the
-limit must stay above it. A contrast just under the limit leaves a bias of up
-to about 440 mW of input power (400 mW over the stage efficiency) on the
-B-less-A difference of a group. The check catches a load that toggles or
-turns round sharply inside a group (a 5 A toggle at the window rate gives up
-to 2 W, and a ramp of 1 A per window that turns round in mid-group about
-800 mW). A linear ramp gives a contrast near zero, and the bias of a smooth
-turn is close to quadratic, which the mirrored orders of a decision cancel
-(section 11.1).
+The reset value of ``LIMIT`` is 4,000 (400 mW), a loose limit for gross load
+events. The phase currents are sampled in the high-side pulse, and a
+dead-time step moves the measured rail current (section 10.6), by up to about
+310 mW at a 64-tick common-mode step at 20 A. A contrast that comes from the
+group's own B setting flags every rerun of the group, so the group limit must
+stay above it. The check catches a load that toggles or turns round sharply
+inside a group (a 5 A toggle at the window rate gives up to 2 W, and a ramp of
+1 A per window that turns round in mid-group about 800 mW). A linear ramp
+gives a contrast near zero, and the bias of a smooth turn is close to
+quadratic, which the mirrored orders of a decision cancel (section 11.1).
+
+A load disturbance biases the pooled sum of a pair by about
+``(C1 + C2) / 2W`` over the stage efficiency, because ``dP`` and ``C`` are
+both B less A in either order. Every completed pair therefore runs a pair load
+test, against the reading offset ``O`` that the pair's own dead-time
+difference predicts. With ``x = delta1 + delta2`` and ``a`` the offset
+coefficient (section 10.6) of the rail and edge type of the order-1 group,
+before this pair's learning step,
+
+``O = floor(a * x * (WIN + 1) / 4)``
+
+which is ``a / 256`` per tick of ``x`` times ``2W``, in the units of ``C``. The
+pair is flagged when ``|C1 + C2 - O| > 2W x PAIR_LIMIT``, with ``PAIR_LIMIT``
+(``PE_PAIR``) in 0.1 mW and ``WIN`` as live when the pair completes. ``C1``
+and ``C2`` are the groups' contrasts as reported. They never saturate in a
+clean group, because ``2W x LIMIT`` is below ``2^27``. A flagged pair leaves
+the pool, and the optimizer runs the whole pair again.
 
 10.5 Group result
 -----------------
 
 The estimator reports every group that ends without an abort exactly 72 cycles
-after the boundary cycle that ends W4 (``bvr_pe_verdict_vld``). In that cycle
-``bvr_pe_group_flag`` shows whether the group was flagged, ``bvr_pe_pair_done``
-whether the pooled test ran, and ``bvr_pe_verdict`` the test's verdict (0 when
-no test ran). ``dP``, ``Z``, ``C``, ``S``, ``n`` and a clean group's new ``V``
-are shown from the same cycle. A flagged group yields no verdict and leaves
-``V``, ``S`` and ``n`` unchanged.
+after the boundary cycle that ends W4 (``bvr_pe_verdict_vld``). The flags and
+the verdict of that cycle are listed below for each kind of group.
+
+=================================  ==========  =========  =========  ===========
+Group                              group_flag  pair_flag  pair_done  verdict
+=================================  ==========  =========  =========  ===========
+Flagged, either order              1           0          0          0
+Clean, order 0 (held pending)      0           0          0          0
+Clean, order 1, no group pending   0           0          0          0
+Clean, order 1, pair flagged       0           1          0          0
+Clean, order 1, pair clean         0           0          1          test result
+=================================  ==========  =========  =========  ===========
+
+The signals are ``bvr_pe_group_flag``, ``bvr_pe_pair_flag``,
+``bvr_pe_pair_done`` and ``bvr_pe_verdict`` (1 B better, 2 A better, 0 when no
+test ran). ``dP``, ``Z`` and ``C`` of the reported group are shown from the
+same cycle, and so is every value the result changes. A clean pair changes
+``S``, ``n``, ``V``, ``V_D`` and ``D`` (``bvr_pe_d``, the last clean pair's
+``D``). Every completed pair, flagged or clean, changes ``C1 + C2`` and ``O``
+(``bvr_pe_pair_c`` and ``bvr_pe_pair_o``, each saturated to 32 bits) and its
+offset coefficient (``bvr_pe_offs``). All of these read 0 after reset, except
+``V`` and ``V_D``, which read ``VAR_INIT``, and the coefficients, which read
+their reset values.
 
 An abort (``bvr_opt_group_abort``) acts while the estimator is busy, in the
 lead-in, the windows or the 72 cycles after W4. It ends the group with no
-result and no change to ``V``, ``S`` or ``n``, and the estimator starts a new
-monitor window at the next boundary.
+result and no change to the values of section 10.3 or to the offset
+coefficients, and the estimator starts a new monitor window at the next
+boundary. A group held pending stays pending, and the start that follows a
+drop is marked first, which clears it.
+
+10.6 Reading offset
+-------------------
+
+The phase currents are sampled in the middle of the high-side pulse, and a
+dead-time step changes the inductor current around that instant, so the
+measured rail current, and with it ``C``, moves with B less A even at a steady
+load. The
+estimator learns this offset as one coefficient ``a`` per rail and edge type,
+signed 16 bits with 8 fractional bits, in 0.1 mW of ``C / 2W`` per tick of
+``x``. ``bvr_pe_offs`` holds the four coefficients as {rail 1 HL, rail 1 LH,
+rail 0 HL, rail 0 LH} from bit 63 down, and the rail-1 half reads 0 in the
+six-phase build.
+
+Every completed pair, flagged or clean, takes one learning step on the
+coefficient it was tested with, after its test. With ``E = C1 + C2 - O`` and
+``x`` as in section 10.4, a pair with ``x = 0`` changes nothing. Otherwise the
+step is
+
+``h = OFFS_SHIFT + max(bitlen(|x| - 1), 8) + bitlen(WIN) - 2``
+
+``a <- a + sign(x) * floor(E / 2^h)``, saturated to ``[-32768, 32767]``
+
+where ``bitlen(v)`` is the number of bits of ``v`` without leading zeros
+(``bitlen(0) = 0``), and ``floor`` rounds toward minus infinity. The
+coefficients are kept through band changes, aborts and drops, and only reset
+returns them to their reset values.
+
+Without noise ``E`` is ``(a_true - a) * x * 2W / 256``, so one step removes the
+fraction ``g = |x| * 2W / 2^(h + 8)`` of the coefficient's error. Because
+``2^(bitlen(WIN) + 6)`` is at least ``2W`` and ``2^max(bitlen(|x| - 1), 8)``
+is at least ``|x|``, ``g`` never exceeds ``2^-OFFS_SHIFT``, and the learning
+is stable for every ``x`` and window length. For ``|x|`` from 129 to 256,
+from 257 to 512 and so on, and a ``W`` that is a power of two, ``g`` lies
+between ``2^-(OFFS_SHIFT + 1)`` and ``2^-OFFS_SHIFT``. Below 256 ticks of
+``x`` the step shrinks in proportion to ``|x|``, because such a pair (a trim
+edge moves ``x`` by 2 ticks per tick of step) tells little about the
+coefficient, and its noise would otherwise move ``O`` of the next
+common-mode pair by many times the pair limit.
 
 11. Dead-Time Optimizer
 =======================
