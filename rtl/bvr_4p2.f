@@ -18,6 +18,7 @@ rtl/bvr_dtopt.v
 rtl/bvr_pwrest_mul.v
 rtl/bvr_pwrest_loadc.v
 rtl/bvr_pwrest_stat.v
+rtl/bvr_pwrest_offs.v
 rtl/bvr_pwrest.v
 rtl/bvr_regs_rail.v
 rtl/bvr_regs_apb.v

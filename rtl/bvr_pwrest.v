@@ -35,10 +35,13 @@ module bvr_pwrest #(
     // -------------------------------------------------------------------------
     // Optimizer
     // -------------------------------------------------------------------------
-    input wire bvr_opt_group_start_i,
-    input wire bvr_opt_group_order_i,
-    input wire bvr_opt_group_first_i,
-    input wire bvr_opt_group_abort_i,
+    input wire        bvr_opt_group_start_i,
+    input wire        bvr_opt_group_order_i,
+    input wire        bvr_opt_group_first_i,
+    input wire        bvr_opt_group_rail_i,
+    input wire        bvr_opt_group_type_i,
+    input wire [11:0] bvr_opt_group_delta_i,
+    input wire        bvr_opt_group_abort_i,
 
     // -------------------------------------------------------------------------
     // Configuration
@@ -52,6 +55,9 @@ module bvr_pwrest #(
     input wire [       15:0] bvr_regs_pe_rej_limit_i,
     input wire [        9:0] bvr_regs_pe_load_delta_i,
     input wire [       15:0] bvr_regs_pe_contrast_i,
+    input wire [       15:0] bvr_regs_pe_pair_limit_i,
+    input wire [        3:0] bvr_regs_pe_offs_shift_i,
+    input wire [        3:0] bvr_regs_opt_pairs_i,
     input wire [RAILS*8-1:0] bvr_regs_err_band_i,
 
     // -------------------------------------------------------------------------
@@ -71,13 +77,19 @@ module bvr_pwrest #(
     output wire [ 1:0] bvr_pe_verdict_o,
     output wire        bvr_pe_group_flag_o,
     output wire        bvr_pe_pair_done_o,
+    output wire        bvr_pe_pair_flag_o,
     output wire [23:0] bvr_pe_dp_o,
     output wire [23:0] bvr_pe_z_o,
     output wire [28:0] bvr_pe_sum_o,
     output wire [ 4:0] bvr_pe_pool_n_o,
     output wire [ 4:0] bvr_pe_groups_o,
     output wire [31:0] bvr_pe_contrast_o,
-    output wire [45:0] bvr_pe_var_o
+    output wire [45:0] bvr_pe_var_o,
+    output wire [45:0] bvr_pe_var_d_o,
+    output wire [23:0] bvr_pe_d_o,
+    output wire [63:0] bvr_pe_offs_o,
+    output wire [31:0] bvr_pe_pair_c_o,
+    output wire [31:0] bvr_pe_pair_o_o
 );
 
   `include "bvr_defs.vh"
@@ -108,6 +120,7 @@ module bvr_pwrest #(
   localparam integer SPAN_W = 11;
   localparam integer LFSR_W = BVR_PE_LFSR_W;
   localparam integer POOL_W = BVR_PE_POOL_W;
+  localparam integer DELTA_W = 12;
 
   // ===========================================================================
   // Group control
@@ -245,8 +258,11 @@ module bvr_pwrest #(
     end
   endfunction
 
-  reg [LFSR_W-1:0] lfsr_q;
-  reg [POOL_W-1:0] groups_q;
+  reg [ LFSR_W-1:0] lfsr_q;
+  reg [ POOL_W-1:0] groups_q;
+  reg               rail_q;
+  reg               type_q;
+  reg [DELTA_W-1:0] delta_q;
   wire [LFSR_W-1:0] lfsr_next = lfsr_advance(lfsr_q);
   wire [SPAN_W-1:0] span = {bvr_regs_pe_win_i + 6'd1, {BLK_W{1'b0}}} +
       {3'b000, bvr_regs_pe_settle_i};
@@ -265,6 +281,9 @@ module bvr_pwrest #(
       order_q  <= 1'b0;
       lfsr_q   <= BVR_PE_LFSR_SEED;
       groups_q <= {POOL_W{1'b0}};
+      rail_q   <= 1'b0;
+      type_q   <= 1'b0;
+      delta_q  <= {DELTA_W{1'b0}};
     end else if (abort) begin
       pend_q <= 1'b0;
       busy_q <= 1'b0;
@@ -273,6 +292,9 @@ module bvr_pwrest #(
       busy_q  <= 1'b1;
       lead_q  <= lfsr_next[LEAD_W-1:0] & lead_mask;
       order_q <= bvr_opt_group_order_i;
+      rail_q  <= bvr_opt_group_rail_i;
+      type_q  <= bvr_opt_group_type_i;
+      delta_q <= bvr_opt_group_delta_i;
       lfsr_q  <= lfsr_next;
       if (bvr_opt_group_first_i) groups_q <= {{(POOL_W - 1) {1'b0}}, 1'b1};
       else if (groups_q != {POOL_W{1'b1}}) groups_q <= groups_q + 1'b1;
@@ -289,6 +311,7 @@ module bvr_pwrest #(
   reg [RAILS*2-1:0] state_q;
   reg [RAILS*3-1:0] nactive_q;
   reg [RAILS*2-1:0] band_q;
+  reg [RAILS*10-1:0] vset_q;
   reg               hist_vld_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -296,11 +319,13 @@ module bvr_pwrest #(
       state_q    <= {RAILS * 2{1'b0}};
       nactive_q  <= {RAILS * 3{1'b0}};
       band_q     <= {RAILS * 2{1'b0}};
+      vset_q     <= {RAILS * 10{1'b0}};
       hist_vld_q <= 1'b0;
     end else begin
       state_q    <= bvr_seq_state_i;
       nactive_q  <= bvr_seq_nactive_i;
       band_q     <= bvr_opt_band_i;
+      vset_q     <= bvr_seq_vset_i;
       hist_vld_q <= 1'b1;
     end
   end
@@ -320,6 +345,7 @@ module bvr_pwrest #(
       wire [BAND_W-1:0] verr_mag;
       wire              out_of_band;
       wire              changed;
+      wire              set_point;
 
       assign state = bvr_seq_state_i[2*r+:2];
       assign verr = bvr_fe_verr_i[BAND_W*r+:BAND_W];
@@ -331,7 +357,10 @@ module bvr_pwrest #(
           (bvr_seq_nactive_i[3*r+:3] != nactive_q[3*r+:3]) ||
           (bvr_opt_band_i[2*r+:2] != band_q[2*r+:2]));
 
-      assign rail_evt[r] = out_of_band | changed | (state == BVR_RAIL_SOFT_START);
+      assign set_point   = hist_vld_q && (state == BVR_RAIL_REGULATE) &&
+          (bvr_seq_vset_i[BVR_VSET_W*r+:BVR_VSET_W] != vset_q[BVR_VSET_W*r+:BVR_VSET_W]);
+
+      assign rail_evt[r] = out_of_band | changed | set_point | (state == BVR_RAIL_SOFT_START);
       assign regulate[r] = (state == BVR_RAIL_REGULATE);
     end
   endgenerate
@@ -584,8 +613,12 @@ module bvr_pwrest #(
   end
 
   // ===========================================================================
-  // Statistics
+  // Statistics and pair load test
   // ===========================================================================
+  wire pair_flag;
+  wire pair_hold;
+  wire pair_commit;
+
   bvr_pwrest_stat #(
       .SUM_W(SUM_W)
   ) u_stat (
@@ -602,19 +635,48 @@ module bvr_pwrest #(
       .sum_w4_i     (sum_q[WIN_4*SUM_W+:SUM_W]),
       .contrast_i   (loadc_value),
       .k_i          (bvr_regs_pe_k_i),
+      .pairs_i      (bvr_regs_opt_pairs_i),
       .var_shift_i  (bvr_regs_pe_var_shift_i),
       .var_init_i   (bvr_regs_pe_var_init_i),
       .var_load_i   (bvr_regs_pe_var_load_i),
+      .pair_flag_i  (pair_flag),
+      .hold_o       (pair_hold),
+      .commit_o     (pair_commit),
       .verdict_vld_o(verdict_vld),
       .verdict_o    (bvr_pe_verdict_o),
       .flagged_o    (bvr_pe_group_flag_o),
       .pair_o       (bvr_pe_pair_done_o),
+      .pair_flag_o  (bvr_pe_pair_flag_o),
       .dp_o         (bvr_pe_dp_o),
       .z_o          (bvr_pe_z_o),
       .sum_o        (bvr_pe_sum_o),
       .pool_n_o     (bvr_pe_pool_n_o),
       .contrast_o   (bvr_pe_contrast_o),
-      .var_o        (bvr_pe_var_o)
+      .var_o        (bvr_pe_var_o),
+      .var_d_o      (bvr_pe_var_d_o),
+      .d_o          (bvr_pe_d_o)
+  );
+
+  bvr_pwrest_offs #(
+      .RAILS(RAILS)
+  ) u_offs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start_i   (stat_start_q),
+      .cancel_i  (abort),
+      .hold_i    (pair_hold),
+      .commit_i  (pair_commit),
+      .rail_i    (rail_q),
+      .type_i    (type_q),
+      .delta_i   (delta_q),
+      .contrast_i(loadc_value),
+      .win_i     (bvr_regs_pe_win_i),
+      .limit_i   (bvr_regs_pe_pair_limit_i),
+      .shift_i   (bvr_regs_pe_offs_shift_i),
+      .flag_o    (pair_flag),
+      .offs_o    (bvr_pe_offs_o),
+      .pair_c_o  (bvr_pe_pair_c_o),
+      .pair_o_o  (bvr_pe_pair_o_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -17,7 +17,7 @@ module bvr_pwrest_mul #(
 
   localparam integer DIGIT_W = 4;
   localparam integer STEPS = B_W / DIGIT_W;
-  localparam integer STEP_W = 3;
+  localparam integer STEP_W = $clog2(STEPS + 1);
   localparam integer UPPER_W = A_W + DIGIT_W;
   localparam integer PROD_W = A_W + B_W;
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// bvr_pwrest_stat.v : group contrasts, variance and pooled test
+// bvr_pwrest_stat.v : group contrasts, pairs, variances and pooled test
 // =============================================================================
 
 module bvr_pwrest_stat #(
@@ -18,22 +18,30 @@ module bvr_pwrest_stat #(
     input  wire [SUM_W-1:0] sum_w4_i,
     input  wire [     31:0] contrast_i,
     input  wire [      7:0] k_i,
+    input  wire [      3:0] pairs_i,
     input  wire [      3:0] var_shift_i,
     input  wire [     31:0] var_init_i,
     input  wire             var_load_i,
+    input  wire             pair_flag_i,
+    output wire             hold_o,
+    output wire             commit_o,
     output wire             verdict_vld_o,
     output wire [      1:0] verdict_o,
     output wire             flagged_o,
     output wire             pair_o,
+    output wire             pair_flag_o,
     output wire [     23:0] dp_o,
     output wire [     23:0] z_o,
     output wire [     28:0] sum_o,
     output wire [      4:0] pool_n_o,
     output wire [     31:0] contrast_o,
-    output wire [     45:0] var_o
+    output wire [     45:0] var_o,
+    output wire [     45:0] var_d_o,
+    output wire [     23:0] d_o
 );
 
   `include "bvr_defs.vh"
+  `include "bvr_look.vh"
 
   // ---------------------------------------------------------------------------
   // Widths and codes
@@ -48,112 +56,90 @@ module bvr_pwrest_stat #(
   localparam integer SQ_W = 2 * MAG_W;
   localparam integer VAR_W = SQ_W;
   localparam integer VDIFF_W = VAR_W + 1;
+  localparam integer TARGET_W = VAR_W + 3;
   localparam integer K_W = 8;
-  localparam integer K2_W = 2 * K_W;
-  localparam integer K_FRAC2 = 8;
+  localparam integer KT_W = K_W + BVR_LOOK_W;
+  localparam integer KT2_W = 2 * KT_W;
+  localparam integer KT_FRAC2 = 4 * BVR_LOOK_FRAC;
   localparam integer S_W = BVR_PE_SUM_W;
   localparam integer S_MAG_W = S_W - 1;
   localparam integer S2_W = 2 * S_MAG_W;
   localparam integer N_W = BVR_PE_POOL_W;
-  localparam integer NK2_W = K2_W + N_W;
-  localparam integer KV_W = NK2_W + VAR_W;
+  localparam integer NKT2_W = KT2_W + N_W;
   localparam integer FIVE_W = S2_W + 3;
-  localparam integer LHS_W = FIVE_W + K_FRAC2;
-  localparam integer MUL_A_W = VAR_W;
-  localparam integer MUL_B_W = 28;
-  localparam integer MUL_P_W = MUL_A_W + MUL_B_W;
-  localparam integer STEP_W = 4;
+  localparam integer D_W = TRUNC_W + 1;
+  localparam integer LOOK_IDX_W = 4;
+  localparam integer M1_A_W = VAR_W;
+  localparam integer M1_B_W = 40;
+  localparam integer M1_P_W = M1_A_W + M1_B_W;
+  localparam integer M2_A_W = 24;
+  localparam integer M2_B_W = 24;
+  localparam integer M2_P_W = M2_A_W + M2_B_W;
+  localparam integer KV_W = NKT2_W + VAR_W;
   localparam integer AGE_W = 7;
 
   // The result leaves at a fixed distance from the boundary that ends W4:
-  // 5 cycles of close pipeline, then this many cycles of steps.
-  localparam integer DONE_CYCLES = BVR_PE_RESULT_LAT - 8;
-  localparam [AGE_W-1:0] DONE_AGE = DONE_CYCLES[AGE_W-1:0];
+  // 8 cycles of close pipeline and load contrast, then this many of steps.
+  localparam integer DONE_CYCLES = BVR_PE_RESULT_LAT - 7;
+  localparam [AGE_W-1:0] FINISH_AGE = DONE_CYCLES[AGE_W-1:0];
+
+  localparam [AGE_W-1:0] AGE_PAIRS = 7'd0;
+  localparam [AGE_W-1:0] AGE_DIFF = 7'd1;
+  localparam [AGE_W-1:0] AGE_Z = 7'd2;
+  localparam [AGE_W-1:0] AGE_TRUNC = 7'd3;
+  localparam [AGE_W-1:0] AGE_POOL = 7'd4;
+  localparam [AGE_W-1:0] AGE_POOL2 = 7'd5;
 
   localparam [1:0] VERDICT_NONE = 2'd0;
   localparam [1:0] VERDICT_B = 2'd1;
   localparam [1:0] VERDICT_A = 2'd2;
 
-  localparam [STEP_W-1:0] ST_IDLE = 4'd0;
-  localparam [STEP_W-1:0] ST_PAIRS = 4'd1;
-  localparam [STEP_W-1:0] ST_DIFF = 4'd2;
-  localparam [STEP_W-1:0] ST_Z = 4'd3;
-  localparam [STEP_W-1:0] ST_TRUNC = 4'd4;
-  localparam [STEP_W-1:0] ST_POOL = 4'd5;
-  localparam [STEP_W-1:0] ST_SQ_Z = 4'd6;
-  localparam [STEP_W-1:0] ST_SQ_K = 4'd7;
-  localparam [STEP_W-1:0] ST_NK2 = 4'd8;
-  localparam [STEP_W-1:0] ST_KV = 4'd9;
-  localparam [STEP_W-1:0] ST_SQ_S = 4'd10;
-  localparam [STEP_W-1:0] ST_FIVE = 4'd11;
-  localparam [STEP_W-1:0] ST_TEST = 4'd12;
-  localparam [STEP_W-1:0] ST_WAIT = 4'd13;
-  localparam [STEP_W-1:0] ST_DONE = 4'd14;
-
   localparam [TRUNC_W-1:0] TRUNC_MAX = {1'b0, {(TRUNC_W - 1) {1'b1}}};
   localparam [TRUNC_W-1:0] TRUNC_MIN = {1'b1, {(TRUNC_W - 2) {1'b0}}, 1'b1};
   localparam [Z_W-1:0] TRUNC_MAX_EXT = {{(Z_W - TRUNC_W) {1'b0}}, TRUNC_MAX};
   localparam [Z_W-1:0] TRUNC_MIN_EXT = {{(Z_W - TRUNC_W) {1'b1}}, TRUNC_MIN};
+  localparam [D_W-1:0] D_MAX = {{(D_W - TRUNC_W) {1'b0}}, TRUNC_MAX};
+  localparam [D_W-1:0] D_MIN = {{(D_W - TRUNC_W) {1'b1}}, TRUNC_MIN};
   localparam [N_W-1:0] N_MAX = {N_W{1'b1}};
+  localparam [N_W-1:0] J_MAX = {N_W{1'b1}};
+  localparam [LOOK_IDX_W-1:0] LOOK_LAST = {LOOK_IDX_W{1'b1}};
 
   // ---------------------------------------------------------------------------
-  // Step sequence
+  // Step timing
   // ---------------------------------------------------------------------------
-  reg  [STEP_W-1:0] step_q;
-  reg  [ AGE_W-1:0] age_q;
-  reg               flagged_q;
-  reg               order_q;
-  reg               mul_start_q;
-  wire              mul_done;
+  reg  [AGE_W-1:0] age_q;
+  reg              run_q;
+  reg              flagged_q;
+  reg              order_q;
+  wire             finish;
+
+  assign finish = run_q && (age_q == FINISH_AGE) && !cancel_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_q      <= ST_IDLE;
-      age_q       <= {AGE_W{1'b0}};
-      flagged_q   <= 1'b0;
-      order_q     <= 1'b0;
-      mul_start_q <= 1'b0;
+      age_q     <= {AGE_W{1'b0}};
+      run_q     <= 1'b0;
+      flagged_q <= 1'b0;
+      order_q   <= 1'b0;
     end else if (cancel_i) begin
-      step_q      <= ST_IDLE;
-      mul_start_q <= 1'b0;
-    end else begin
-      mul_start_q <= 1'b0;
-      age_q       <= age_q + 1'b1;
-      case (step_q)
-        ST_IDLE: begin
-          age_q <= {AGE_W{1'b0}};
-          if (start_i) begin
-            step_q    <= ST_PAIRS;
-            flagged_q <= flagged_i;
-            order_q   <= order_i;
-          end
-        end
-        ST_PAIRS: step_q <= ST_DIFF;
-        ST_DIFF:  step_q <= ST_Z;
-        ST_Z:     step_q <= ST_TRUNC;
-        ST_TRUNC: step_q <= ST_POOL;
-        ST_POOL: begin
-          step_q      <= ST_SQ_Z;
-          mul_start_q <= 1'b1;
-        end
-        ST_SQ_Z, ST_SQ_K, ST_NK2, ST_KV: begin
-          if (mul_done) begin
-            step_q      <= step_q + 1'b1;
-            mul_start_q <= 1'b1;
-          end
-        end
-        ST_SQ_S: begin
-          if (mul_done) step_q <= ST_FIVE;
-        end
-        ST_FIVE:  step_q <= ST_TEST;
-        ST_TEST:  step_q <= ST_WAIT;
-        ST_WAIT: begin
-          if (age_q >= DONE_AGE) step_q <= ST_DONE;
-        end
-        default:  step_q <= ST_IDLE;
-      endcase
+      run_q <= 1'b0;
+    end else if (start_i) begin
+      age_q     <= {AGE_W{1'b0}};
+      run_q     <= 1'b1;
+      flagged_q <= flagged_i;
+      order_q   <= order_i;
+    end else if (run_q) begin
+      age_q <= age_q + 1'b1;
+      if (finish) run_q <= 1'b0;
     end
   end
+
+  wire at_pairs = run_q && (age_q == AGE_PAIRS);
+  wire at_diff = run_q && (age_q == AGE_DIFF);
+  wire at_z = run_q && (age_q == AGE_Z);
+  wire at_trunc = run_q && (age_q == AGE_TRUNC);
+  wire at_pool = run_q && (age_q == AGE_POOL);
+  wire at_pool2 = run_q && (age_q == AGE_POOL2);
 
   // ===========================================================================
   // Contrasts
@@ -178,19 +164,19 @@ module bvr_pwrest_stat #(
       diff_mid3_q <= {Z3_W{1'b0}};
       z_q         <= {Z_W{1'b0}};
     end else begin
-      if (step_q == ST_PAIRS) begin
+      if (at_pairs) begin
         sum_mid_q  <= {1'b0, sum_w2_i} + {1'b0, sum_w3_i};
         sum_out_q  <= {1'b0, sum_w1_i} + {1'b0, sum_w4_i};
         diff_mid_q <= {1'b0, sum_w3_i} - {1'b0, sum_w2_i};
         diff_out_q <= {1'b0, sum_w1_i} - {1'b0, sum_w4_i};
       end
-      if (step_q == ST_DIFF) begin
+      if (at_diff) begin
         dp_q <= order_q ? ({1'b0, sum_out_q} - {1'b0, sum_mid_q}) :
             ({1'b0, sum_mid_q} - {1'b0, sum_out_q});
         diff_mid3_q <= {{2{diff_mid_q[PAIR_W-1]}}, diff_mid_q} +
             {diff_mid_q[PAIR_W-1], diff_mid_q, 1'b0};
       end
-      if (step_q == ST_Z) begin
+      if (at_z) begin
         z_q <= {{3{diff_out_q[PAIR_W-1]}}, diff_out_q} + {diff_mid3_q[Z3_W-1], diff_mid3_q};
       end
     end
@@ -228,7 +214,7 @@ module bvr_pwrest_stat #(
       dp_t_q   <= {TRUNC_W{1'b0}};
       z_t_q    <= {TRUNC_W{1'b0}};
       z_norm_q <= {MAG_W{1'b0}};
-    end else if (step_q == ST_TRUNC) begin
+    end else if (at_trunc) begin
       dp_t_q   <= truncate({{(Z_W - DP_W) {dp_q[DP_W-1]}}, dp_q});
       z_t_q    <= truncate(z_q);
       z_norm_q <= magnitude(truncate(z_q));
@@ -236,174 +222,350 @@ module bvr_pwrest_stat #(
   end
 
   // ===========================================================================
-  // Pooled sum of the decision
+  // Order-0 group held pending
   // ===========================================================================
-  reg  [    S_W-1:0] s_q;
-  reg  [    N_W-1:0] n_q;
-  reg  [    S_W-1:0] s_new_q;
-  reg  [    N_W-1:0] n_new_q;
-  reg  [S_MAG_W-1:0] s_mag_q;
-  reg                test_q;
-  wire               pool_add = !flagged_q && (n_q != N_MAX);
-  wire [    S_W-1:0] s_sum = s_q + {{(S_W - TRUNC_W) {dp_t_q[TRUNC_W-1]}}, dp_t_q};
-  wire [    S_W-1:0] s_pool = pool_add ? s_sum : s_q;
-  wire [    S_W-1:0] s_neg = -s_pool;
+  reg  [TRUNC_W-1:0] dp_held_q;
+  reg  [   SQ_W-1:0] z2_held_q;
+  reg                held_q;
+  reg  [   SQ_W-1:0] z2_q;
+  wire               clean = !flagged_q;
+  wire               hold = finish && clean && !order_q;
+  wire               complete = finish && clean && order_q && held_q;
+  wire               pair_clean = complete && !pair_flag_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s_new_q <= {S_W{1'b0}};
-      n_new_q <= {N_W{1'b0}};
-      s_mag_q <= {S_MAG_W{1'b0}};
-      test_q  <= 1'b0;
-    end else if (step_q == ST_POOL) begin
-      s_new_q <= s_pool;
-      n_new_q <= pool_add ? n_q + 1'b1 : n_q;
-      s_mag_q <= s_pool[S_W-1] ? s_neg[S_MAG_W-1:0] : s_pool[S_MAG_W-1:0];
-      test_q  <= !flagged_q && order_q;
+      held_q    <= 1'b0;
+      dp_held_q <= {TRUNC_W{1'b0}};
+      z2_held_q <= {SQ_W{1'b0}};
+    end else if (clear_i) begin
+      held_q <= 1'b0;
+    end else if (hold) begin
+      held_q    <= 1'b1;
+      dp_held_q <= dp_t_q;
+      z2_held_q <= z2_q;
+    end else if (complete) begin
+      held_q <= 1'b0;
     end
   end
 
   // ===========================================================================
-  // Squares and n k^2 V on one serial multiplier
+  // Pooled sum, pair difference and look factor
   // ===========================================================================
-  reg  [MUL_A_W-1:0] mul_a;
-  reg  [MUL_B_W-1:0] mul_b;
-  wire [MUL_P_W-1:0] mul_prod;
-  wire [  VAR_W-1:0] var_now;
-  reg  [   SQ_W-1:0] z2_q;
-  reg  [   K2_W-1:0] k2_q;
-  reg  [  NK2_W-1:0] nk2_q;
-  reg  [   KV_W-1:0] kv_q;
+  reg  [      S_W-1:0] s_q;
+  reg  [      N_W-1:0] n_q;
+  reg  [      N_W-1:0] j_q;
+  reg  [      S_W-1:0] s_one_q;
+  reg  [      N_W-1:0] n_one_q;
+  reg  [      S_W-1:0] s_new_q;
+  reg  [      N_W-1:0] n_new_q;
+  reg  [  S_MAG_W-1:0] s_mag_q;
+  reg  [      D_W-1:0] d_full_q;
+  reg  [  TRUNC_W-1:0] d_new_q;
+  reg  [    MAG_W-1:0] d_mag_q;
+  reg  [     KT_W-1:0] kt_q;
+  wire [      S_W-1:0] s_one = s_q + {{(S_W - TRUNC_W) {dp_held_q[TRUNC_W-1]}}, dp_held_q};
+  wire [      S_W-1:0] s_two = s_one_q + {{(S_W - TRUNC_W) {dp_t_q[TRUNC_W-1]}}, dp_t_q};
+  wire [      S_W-1:0] s_pool = (n_one_q != N_MAX) ? s_two : s_one_q;
+  wire [      S_W-1:0] s_neg = -s_pool;
+  wire [      D_W-1:0] d_sat = ($signed(d_full_q) > $signed(D_MAX)) ? D_MAX :
+      ($signed(d_full_q) < $signed(D_MIN)) ? D_MIN : d_full_q;
+  wire [      N_W-1:0] j_next = (j_q != J_MAX) ? j_q + 1'b1 : j_q;
+  wire [      N_W-1:0] pairs = (pairs_i == 4'd0) ? 5'd1 : {1'b0, pairs_i};
+  wire [      N_W-1:0] look_ahead = j_next - pairs;
+  wire [LOOK_IDX_W-1:0] look_index = (j_next <= pairs) ? {LOOK_IDX_W{1'b0}} :
+      (look_ahead > {1'b0, LOOK_LAST}) ? LOOK_LAST : look_ahead[LOOK_IDX_W-1:0];
+  wire [BVR_LOOK_W-1:0] look = BVR_LOOK_K[look_index*BVR_LOOK_W+:BVR_LOOK_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_one_q  <= {S_W{1'b0}};
+      n_one_q  <= {N_W{1'b0}};
+      s_new_q  <= {S_W{1'b0}};
+      n_new_q  <= {N_W{1'b0}};
+      s_mag_q  <= {S_MAG_W{1'b0}};
+      d_full_q <= {D_W{1'b0}};
+      d_new_q  <= {TRUNC_W{1'b0}};
+      d_mag_q  <= {MAG_W{1'b0}};
+      kt_q     <= {KT_W{1'b0}};
+    end else begin
+      if (at_trunc) kt_q <= k_i * look;
+
+      // The held group first, then this one, each only while n < 31
+      if (at_pool) begin
+        s_one_q  <= (n_q != N_MAX) ? s_one : s_q;
+        n_one_q  <= (n_q != N_MAX) ? n_q + 1'b1 : n_q;
+        d_full_q <= {dp_held_q[TRUNC_W-1], dp_held_q} - {dp_t_q[TRUNC_W-1], dp_t_q};
+      end
+      if (at_pool2) begin
+        s_new_q <= s_pool;
+        n_new_q <= (n_one_q != N_MAX) ? n_one_q + 1'b1 : n_one_q;
+        s_mag_q <= s_pool[S_W-1] ? s_neg[S_MAG_W-1:0] : s_pool[S_MAG_W-1:0];
+        d_new_q <= d_sat[TRUNC_W-1:0];
+        d_mag_q <= magnitude(d_sat[TRUNC_W-1:0]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Variances as read
+  // ---------------------------------------------------------------------------
+  // Until the first clean pair after reset or a load, the variances read as
+  // the register value, which avoids a reset value taken from an input.
+  reg  [   VAR_W-1:0] var_q;
+  reg                 var_set_q;
+  reg  [   VAR_W-1:0] var_d_q;
+  reg                 var_d_set_q;
+  wire [   VAR_W-1:0] var_now;
+  wire [   VAR_W-1:0] var_d_now;
+
+  assign var_now   = var_set_q ? var_q : {{(VAR_W - 32) {1'b0}}, var_init_i};
+  assign var_d_now = var_d_set_q ? var_d_q : {{(VAR_W - 32) {1'b0}}, var_init_i};
+
+  // ===========================================================================
+  // Two serial multipliers
+  // ===========================================================================
+  // The first takes Z^2, S^2 and Vmax n (K T)^2 in turn, and the second
+  // (K T)^2 and D^2, so both finish well inside the result latency.
+  reg  [       1:0] m1_seq_q;
+  reg               m1_start_q;
+  reg  [M1_A_W-1:0] m1_a;
+  reg  [M1_B_W-1:0] m1_b;
+  wire [M1_P_W-1:0] m1_prod;
+  wire              m1_done;
+  reg               m2_seq_q;
+  reg               m2_start_q;
+  reg  [M2_A_W-1:0] m2_a;
+  reg  [M2_B_W-1:0] m2_b;
+  wire [M2_P_W-1:0] m2_prod;
+  wire              m2_done;
+  reg  [ NKT2_W-1:0] nkt2_q;
+  reg  [  VAR_W-1:0] vmax_q;
+  reg  [ KT2_W-1:0] kt2_q;
+  reg  [   SQ_W-1:0] d2_q;
   reg  [   S2_W-1:0] s2_q;
+  reg  [   KV_W-1:0] kv_q;
+  reg  [       2:0] post_q;
+  reg               kv_vld_q;
 
   always @(*) begin
-    case (step_q)
-      ST_SQ_Z: begin
-        mul_a = {{(MUL_A_W - MAG_W) {1'b0}}, z_norm_q};
-        mul_b = {{(MUL_B_W - MAG_W) {1'b0}}, z_norm_q};
+    case (m1_seq_q)
+      2'd0: begin
+        m1_a = {{(M1_A_W - MAG_W) {1'b0}}, z_norm_q};
+        m1_b = {{(M1_B_W - MAG_W) {1'b0}}, z_norm_q};
       end
-      ST_SQ_K: begin
-        mul_a = {{(MUL_A_W - K_W) {1'b0}}, k_i};
-        mul_b = {{(MUL_B_W - K_W) {1'b0}}, k_i};
-      end
-      ST_NK2: begin
-        mul_a = {{(MUL_A_W - K2_W) {1'b0}}, k2_q};
-        mul_b = {{(MUL_B_W - N_W) {1'b0}}, n_new_q};
-      end
-      ST_KV: begin
-        mul_a = var_now;
-        mul_b = {{(MUL_B_W - NK2_W) {1'b0}}, nk2_q};
+      2'd1: begin
+        m1_a = {{(M1_A_W - S_MAG_W) {1'b0}}, s_mag_q};
+        m1_b = {{(M1_B_W - S_MAG_W) {1'b0}}, s_mag_q};
       end
       default: begin
-        mul_a = {{(MUL_A_W - S_MAG_W) {1'b0}}, s_mag_q};
-        mul_b = s_mag_q;
+        m1_a = vmax_q;
+        m1_b = {{(M1_B_W - NKT2_W) {1'b0}}, nkt2_q};
       end
     endcase
+    if (!m2_seq_q) begin
+      m2_a = {{(M2_A_W - KT_W) {1'b0}}, kt_q};
+      m2_b = {{(M2_B_W - KT_W) {1'b0}}, kt_q};
+    end else begin
+      m2_a = {{(M2_A_W - MAG_W) {1'b0}}, d_mag_q};
+      m2_b = {{(M2_B_W - MAG_W) {1'b0}}, d_mag_q};
+    end
   end
 
   bvr_pwrest_mul #(
-      .A_W(MUL_A_W),
-      .B_W(MUL_B_W)
-  ) u_mul (
+      .A_W(M1_A_W),
+      .B_W(M1_B_W)
+  ) u_mul_test (
       .clk    (clk),
       .rst_n  (rst_n),
-      .start_i(mul_start_q),
-      .a_i    (mul_a),
-      .b_i    (mul_b),
-      .done_o (mul_done),
-      .prod_o (mul_prod)
+      .start_i(m1_start_q),
+      .a_i    (m1_a),
+      .b_i    (m1_b),
+      .done_o (m1_done),
+      .prod_o (m1_prod)
+  );
+
+  bvr_pwrest_mul #(
+      .A_W(M2_A_W),
+      .B_W(M2_B_W)
+  ) u_mul_pair (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start_i(m2_start_q),
+      .a_i    (m2_a),
+      .b_i    (m2_b),
+      .done_o (m2_done),
+      .prod_o (m2_prod)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      z2_q  <= {SQ_W{1'b0}};
-      k2_q  <= {K2_W{1'b0}};
-      nk2_q <= {NK2_W{1'b0}};
-      kv_q  <= {KV_W{1'b0}};
-      s2_q  <= {S2_W{1'b0}};
-    end else if (mul_done) begin
-      case (step_q)
-        ST_SQ_Z: z2_q <= mul_prod[SQ_W-1:0];
-        ST_SQ_K: k2_q <= mul_prod[K2_W-1:0];
-        ST_NK2:  nk2_q <= mul_prod[NK2_W-1:0];
-        ST_KV:   kv_q <= mul_prod[KV_W-1:0];
-        ST_SQ_S: s2_q <= mul_prod[S2_W-1:0];
-        default: ;
-      endcase
-    end
-  end
-
-  // ===========================================================================
-  // Pooled test and variance update
-  // ===========================================================================
-  // k carries 4 fractional bits, so n k^2 V has 8 and 5 S^2 is shifted to match.
-  reg [FIVE_W-1:0] five_q;
-  reg [VDIFF_W-1:0] vdiff_q;
-  reg beats_q;
-  reg [VAR_W-1:0] var_next_q;
-  wire [LHS_W-1:0] lhs;
-  wire [VDIFF_W-1:0] vstep;
-
-  wire unused_bits = &{1'b0, mul_prod[MUL_P_W-1:KV_W], vstep[VDIFF_W-1], s_neg[S_W-1]};
-
-  assign lhs   = {five_q, {K_FRAC2{1'b0}}};
-  assign vstep = $signed(vdiff_q) >>> var_shift_i;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      five_q     <= {FIVE_W{1'b0}};
-      vdiff_q    <= {VDIFF_W{1'b0}};
-      beats_q    <= 1'b0;
-      var_next_q <= {VAR_W{1'b0}};
+      m1_seq_q   <= 2'd0;
+      m1_start_q <= 1'b0;
+      m2_seq_q   <= 1'b0;
+      m2_start_q <= 1'b0;
+      z2_q       <= {SQ_W{1'b0}};
+      s2_q       <= {S2_W{1'b0}};
+      kv_q       <= {KV_W{1'b0}};
+      kt2_q      <= {KT2_W{1'b0}};
+      d2_q       <= {SQ_W{1'b0}};
+      nkt2_q     <= {NKT2_W{1'b0}};
+      vmax_q     <= {VAR_W{1'b0}};
+      post_q     <= 3'd0;
+      kv_vld_q   <= 1'b0;
+    end else if (cancel_i) begin
+      m1_start_q <= 1'b0;
+      m2_start_q <= 1'b0;
+      post_q     <= 3'd0;
+      kv_vld_q   <= 1'b0;
     end else begin
-      if (step_q == ST_FIVE) begin
-        five_q  <= {3'b000, s2_q} + {1'b0, s2_q, 2'b00};
-        vdiff_q <= {1'b0, z2_q} - {1'b0, var_now};
+      m1_start_q <= 1'b0;
+      m2_start_q <= 1'b0;
+      post_q     <= {post_q[1:0], 1'b0};
+      kv_vld_q   <= m1_done && (m1_seq_q == 2'd2);
+
+      // Both multipliers start once the truncated values are known
+      if (at_trunc) begin
+        m1_seq_q   <= 2'd0;
+        m2_seq_q   <= 1'b0;
+        m1_start_q <= 1'b1;
+        m2_start_q <= 1'b1;
+        vmax_q     <= (var_d_now > var_now) ? var_d_now : var_now;
       end
-      if (step_q == ST_TEST) begin
-        beats_q    <= lhs > kv_q;
-        var_next_q <= var_now + vstep[VAR_W-1:0];
+
+      if (m1_done) begin
+        case (m1_seq_q)
+          2'd0: begin
+            z2_q       <= m1_prod[SQ_W-1:0];
+            m1_seq_q   <= 2'd1;
+            m1_start_q <= 1'b1;
+          end
+          2'd1: begin
+            s2_q       <= m1_prod[S2_W-1:0];
+            m1_seq_q   <= 2'd2;
+            m1_start_q <= 1'b1;
+          end
+          default: kv_q <= m1_prod[KV_W-1:0];
+        endcase
       end
+
+      if (m2_done) begin
+        if (!m2_seq_q) begin
+          kt2_q      <= m2_prod[KT2_W-1:0];
+          m2_seq_q   <= 1'b1;
+          m2_start_q <= 1'b1;
+        end else begin
+          d2_q   <= m2_prod[SQ_W-1:0];
+          post_q <= {post_q[1:0], 1'b1};
+        end
+      end
+      if (m2_start_q && m2_seq_q) nkt2_q <= n_new_q * kt2_q;
+    end
+  end
+
+  // ===========================================================================
+  // Variance updates and pooled test
+  // ===========================================================================
+  // V takes two steps, Z1^2 from the held group and then Z2^2, and V_D one
+  // step from D^2, each as floor((u - v) / 2^VAR_SHIFT) added to v.
+  reg  [ VDIFF_W-1:0] vdiff_q;
+  reg  [   VAR_W-1:0] var_one_q;
+  reg  [   VAR_W-1:0] var_new_q;
+  reg  [   VAR_W-1:0] target_q;
+  reg  [ VDIFF_W-1:0] vddiff_q;
+  reg  [   VAR_W-1:0] var_d_new_q;
+  reg  [  FIVE_W-1:0] five_q;
+  reg                 beats_q;
+  reg                 z2_vld_q;
+  reg                 var_step_q;
+  reg                 five_vld_q;
+  wire [ VDIFF_W-1:0] vstep = $signed(vdiff_q) >>> var_shift_i;
+  wire [ VDIFF_W-1:0] vdstep = $signed(vddiff_q) >>> var_shift_i;
+  wire [TARGET_W-1:0] d2_five = {3'b000, d2_q} + {1'b0, d2_q, 2'b00};
+  wire [TARGET_W-1:1] d2_half = d2_five[TARGET_W-1:1];
+  wire [    KV_W-1:0] kv_cut = kv_q >> KT_FRAC2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vdiff_q     <= {VDIFF_W{1'b0}};
+      var_one_q   <= {VAR_W{1'b0}};
+      var_new_q   <= {VAR_W{1'b0}};
+      target_q    <= {VAR_W{1'b0}};
+      vddiff_q    <= {VDIFF_W{1'b0}};
+      var_d_new_q <= {VAR_W{1'b0}};
+      five_q      <= {FIVE_W{1'b0}};
+      beats_q     <= 1'b0;
+      z2_vld_q    <= 1'b0;
+      var_step_q  <= 1'b0;
+      five_vld_q  <= 1'b0;
+    end else begin
+      z2_vld_q   <= m1_done && (m1_seq_q == 2'd0) && !cancel_i;
+      five_vld_q <= m1_done && (m1_seq_q == 2'd1) && !cancel_i;
+      var_step_q <= z2_vld_q;
+
+      // V, step with the held Z1^2
+      if (at_pool) vdiff_q <= {1'b0, z2_held_q} - {1'b0, var_now};
+      if (at_pool2) var_one_q <= var_now + vstep[VAR_W-1:0];
+
+      // V, step with this group's Z2^2
+      if (z2_vld_q) vdiff_q <= {1'b0, z2_q} - {1'b0, var_one_q};
+      if (var_step_q) var_new_q <= var_one_q + vstep[VAR_W-1:0];
+
+      // V_D towards floor(5 D^2 / 2), which is limited to 46 bits
+      if (post_q[0]) begin
+        target_q <= (d2_half[TARGET_W-1:VAR_W+1] != 2'd0) ? {VAR_W{1'b1}} : d2_half[VAR_W:1];
+      end
+      if (post_q[1]) vddiff_q <= {1'b0, target_q} - {1'b0, var_d_now};
+      if (post_q[2]) var_d_new_q <= var_d_now + vdstep[VAR_W-1:0];
+
+      // 5 S^2 2^16 against n (K T)^2 Vmax, with the low 16 bits dropped
+      if (five_vld_q) five_q <= {3'b000, s2_q} + {1'b0, s2_q, 2'b00};
+      if (kv_vld_q) beats_q <= {{(KV_W - FIVE_W) {1'b0}}, five_q} > kv_cut;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Variance register
+  // Variance registers
   // ---------------------------------------------------------------------------
-  // Until the first clean group after reset or a load, the variance reads as
-  // the register value, which avoids a reset value taken from an input.
-  reg  [VAR_W-1:0] var_q;
-  reg              var_set_q;
-  wire             finish;
-
-  assign finish  = (step_q == ST_DONE) && !cancel_i;
-  assign var_now = var_set_q ? var_q : {{(VAR_W - 32) {1'b0}}, var_init_i};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      var_q     <= {VAR_W{1'b0}};
-      var_set_q <= 1'b0;
+      var_q       <= {VAR_W{1'b0}};
+      var_set_q   <= 1'b0;
+      var_d_q     <= {VAR_W{1'b0}};
+      var_d_set_q <= 1'b0;
     end else if (var_load_i) begin
-      var_set_q <= 1'b0;
-    end else if (finish && !flagged_q) begin
-      var_q     <= var_next_q;
-      var_set_q <= 1'b1;
+      var_set_q   <= 1'b0;
+      var_d_set_q <= 1'b0;
+    end else if (pair_clean) begin
+      var_q       <= var_new_q;
+      var_set_q   <= 1'b1;
+      var_d_q     <= var_d_new_q;
+      var_d_set_q <= 1'b1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Pool registers, cleared by the first group of a decision
+  // Decision registers, cleared by the first group of a decision
   // ---------------------------------------------------------------------------
+  reg [TRUNC_W-1:0] d_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_q <= {S_W{1'b0}};
       n_q <= {N_W{1'b0}};
-    end else if (clear_i) begin
-      s_q <= {S_W{1'b0}};
-      n_q <= {N_W{1'b0}};
-    end else if (finish) begin
-      s_q <= s_new_q;
-      n_q <= n_new_q;
+      j_q <= {N_W{1'b0}};
+      d_q <= {TRUNC_W{1'b0}};
+    end else begin
+      if (clear_i) begin
+        s_q <= {S_W{1'b0}};
+        n_q <= {N_W{1'b0}};
+        j_q <= {N_W{1'b0}};
+      end else if (pair_clean) begin
+        s_q <= s_new_q;
+        n_q <= n_new_q;
+        j_q <= j_next;
+      end
+      if (pair_clean) d_q <= d_new_q;
     end
   end
 
@@ -414,10 +576,15 @@ module bvr_pwrest_stat #(
   reg  [        1:0] verdict_q;
   reg                flag_out_q;
   reg                pair_q;
+  reg                pair_flag_q;
   reg  [TRUNC_W-1:0] dp_status_q;
   reg  [TRUNC_W-1:0] z_status_q;
   reg  [       31:0] contrast_q;
   wire               s_zero = (s_new_q == {S_W{1'b0}});
+
+  wire unused_bits = &{1'b0, m1_prod[M1_P_W-1:KV_W], m2_prod[M2_P_W-1:SQ_W], s_neg[S_W-1],
+      vstep[VDIFF_W-1:VAR_W], vdstep[VDIFF_W-1:VAR_W], d2_five[0],
+      look_ahead[N_W-1:LOOK_IDX_W], kv_cut[KV_W-1:FIVE_W], d_sat[D_W-1]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,6 +592,7 @@ module bvr_pwrest_stat #(
       verdict_q     <= VERDICT_NONE;
       flag_out_q    <= 1'b0;
       pair_q        <= 1'b0;
+      pair_flag_q   <= 1'b0;
       dp_status_q   <= {TRUNC_W{1'b0}};
       z_status_q    <= {TRUNC_W{1'b0}};
       contrast_q    <= 32'd0;
@@ -432,26 +600,32 @@ module bvr_pwrest_stat #(
       verdict_vld_q <= finish;
       if (finish) begin
         flag_out_q  <= flagged_q;
-        pair_q      <= test_q;
+        pair_q      <= pair_clean;
+        pair_flag_q <= complete && pair_flag_i;
         dp_status_q <= dp_t_q;
         z_status_q  <= z_t_q;
         contrast_q  <= contrast_i;
-        if (!test_q || !beats_q || s_zero) verdict_q <= VERDICT_NONE;
+        if (!pair_clean || !beats_q || s_zero) verdict_q <= VERDICT_NONE;
         else if (s_new_q[S_W-1]) verdict_q <= VERDICT_B;
         else verdict_q <= VERDICT_A;
       end
     end
   end
 
+  assign hold_o        = hold;
+  assign commit_o      = complete;
   assign verdict_vld_o = verdict_vld_q;
   assign verdict_o     = verdict_q;
   assign flagged_o     = flag_out_q;
   assign pair_o        = pair_q;
+  assign pair_flag_o   = pair_flag_q;
   assign dp_o          = dp_status_q;
   assign z_o           = z_status_q;
   assign sum_o         = s_q;
   assign pool_n_o      = n_q;
   assign contrast_o    = contrast_q;
   assign var_o         = var_now;
+  assign var_d_o       = var_d_now;
+  assign d_o           = d_q;
 
 endmodule

@@ -29,6 +29,7 @@ module tb_pwrest;
   localparam int EV_DT_WR = 6;
   localparam int EV_FLOOR_WR = 7;
   localparam int EV_STATE = 8;
+  localparam int EV_VSET = 9;
 
   localparam int CMD_START = 1;
   localparam int CMD_ABORT = 2;
@@ -45,6 +46,9 @@ module tb_pwrest;
     int ev;
     int arg;
     int cmd;
+    int rail;
+    int kind;
+    int delta;
   } period_t;
 
   // ---------------------------------------------------------------------------
@@ -77,6 +81,9 @@ module tb_pwrest;
   logic        order = 1'b0;
   logic        first = 1'b0;
   logic        abort = 1'b0;
+  logic        group_rail = 1'b0;
+  logic        group_type = 1'b0;
+  logic [11:0] group_delta = '0;
   logic [19:0] vset = '0;
   logic        rej_pulse = 1'b0;
 
@@ -90,6 +97,9 @@ module tb_pwrest;
   logic [ 9:0] cfg_load_delta = '0;
   logic [15:0] cfg_err_band = '0;
   logic [15:0] cfg_contrast = '0;
+  logic [15:0] cfg_pair_limit = '0;
+  logic [ 3:0] cfg_offs_shift = '0;
+  logic [ 3:0] cfg_pairs = '0;
 
   // ---------------------------------------------------------------------------
   // One instance per rail count, the case picks the one that is checked
@@ -115,6 +125,12 @@ module tb_pwrest;
   logic [23:0] dp                  [2];
   logic [23:0] z                   [2];
   logic [45:0] var_out             [2];
+  logic [ 1:0] pair_flag;
+  logic [45:0] var_d               [2];
+  logic [23:0] pair_d              [2];
+  logic [63:0] offs                [2];
+  logic [31:0] pair_c              [2];
+  logic [31:0] pair_o              [2];
 
   bvr_pwrest #(
       .RAILS(1)
@@ -140,6 +156,9 @@ module tb_pwrest;
       .bvr_opt_group_start_i   (start),
       .bvr_opt_group_order_i   (order),
       .bvr_opt_group_first_i   (first),
+      .bvr_opt_group_rail_i    (group_rail),
+      .bvr_opt_group_type_i    (group_type),
+      .bvr_opt_group_delta_i   (group_delta),
       .bvr_opt_group_abort_i   (abort),
       .bvr_regs_pe_win_i       (cfg_win),
       .bvr_regs_pe_settle_i    (cfg_settle),
@@ -150,6 +169,9 @@ module tb_pwrest;
       .bvr_regs_pe_rej_limit_i (cfg_rej_limit),
       .bvr_regs_pe_load_delta_i(cfg_load_delta),
       .bvr_regs_pe_contrast_i  (cfg_contrast),
+      .bvr_regs_pe_pair_limit_i(cfg_pair_limit),
+      .bvr_regs_pe_offs_shift_i(cfg_offs_shift),
+      .bvr_regs_opt_pairs_i    (cfg_pairs),
       .bvr_regs_err_band_i     (cfg_err_band[7:0]),
       .bvr_pe_win_start_o      (win_start[0]),
       .bvr_pe_lead_o           (lead_in[0]),
@@ -165,13 +187,19 @@ module tb_pwrest;
       .bvr_pe_verdict_o        (verdict[0]),
       .bvr_pe_group_flag_o     (group_flag[0]),
       .bvr_pe_pair_done_o      (pair_done[0]),
+      .bvr_pe_pair_flag_o      (pair_flag[0]),
       .bvr_pe_dp_o             (dp[0]),
       .bvr_pe_z_o              (z[0]),
       .bvr_pe_sum_o            (pool_sum[0]),
       .bvr_pe_pool_n_o         (pool_n[0]),
       .bvr_pe_groups_o         (groups[0]),
       .bvr_pe_contrast_o       (contrast[0]),
-      .bvr_pe_var_o            (var_out[0])
+      .bvr_pe_var_o            (var_out[0]),
+      .bvr_pe_var_d_o          (var_d[0]),
+      .bvr_pe_d_o              (pair_d[0]),
+      .bvr_pe_offs_o           (offs[0]),
+      .bvr_pe_pair_c_o         (pair_c[0]),
+      .bvr_pe_pair_o_o         (pair_o[0])
   );
 
   bvr_pwrest #(
@@ -198,6 +226,9 @@ module tb_pwrest;
       .bvr_opt_group_start_i   (start),
       .bvr_opt_group_order_i   (order),
       .bvr_opt_group_first_i   (first),
+      .bvr_opt_group_rail_i    (group_rail),
+      .bvr_opt_group_type_i    (group_type),
+      .bvr_opt_group_delta_i   (group_delta),
       .bvr_opt_group_abort_i   (abort),
       .bvr_regs_pe_win_i       (cfg_win),
       .bvr_regs_pe_settle_i    (cfg_settle),
@@ -208,6 +239,9 @@ module tb_pwrest;
       .bvr_regs_pe_rej_limit_i (cfg_rej_limit),
       .bvr_regs_pe_load_delta_i(cfg_load_delta),
       .bvr_regs_pe_contrast_i  (cfg_contrast),
+      .bvr_regs_pe_pair_limit_i(cfg_pair_limit),
+      .bvr_regs_pe_offs_shift_i(cfg_offs_shift),
+      .bvr_regs_opt_pairs_i    (cfg_pairs),
       .bvr_regs_err_band_i     (cfg_err_band),
       .bvr_pe_win_start_o      (win_start[1]),
       .bvr_pe_lead_o           (lead_in[1]),
@@ -223,13 +257,19 @@ module tb_pwrest;
       .bvr_pe_verdict_o        (verdict[1]),
       .bvr_pe_group_flag_o     (group_flag[1]),
       .bvr_pe_pair_done_o      (pair_done[1]),
+      .bvr_pe_pair_flag_o      (pair_flag[1]),
       .bvr_pe_dp_o             (dp[1]),
       .bvr_pe_z_o              (z[1]),
       .bvr_pe_sum_o            (pool_sum[1]),
       .bvr_pe_pool_n_o         (pool_n[1]),
       .bvr_pe_groups_o         (groups[1]),
       .bvr_pe_contrast_o       (contrast[1]),
-      .bvr_pe_var_o            (var_out[1])
+      .bvr_pe_var_o            (var_out[1]),
+      .bvr_pe_var_d_o          (var_d[1]),
+      .bvr_pe_d_o              (pair_d[1]),
+      .bvr_pe_offs_o           (offs[1]),
+      .bvr_pe_pair_c_o         (pair_c[1]),
+      .bvr_pe_pair_o_o         (pair_o[1])
   );
 
   // ---------------------------------------------------------------------------
@@ -268,7 +308,7 @@ module tb_pwrest;
     string line;
     string tag;
     int fields;
-    int v[14];
+    int v[16];
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("TEST %s FAILED: cannot open %s", test_name, path);
@@ -283,7 +323,7 @@ module tb_pwrest;
       if (tag == "cfg") begin
         fields = $sscanf(
             line,
-            "cfg %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            "cfg %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
             v[0],
             v[1],
             v[2],
@@ -296,8 +336,15 @@ module tb_pwrest;
             v[9],
             v[10],
             v[11],
-            v[12]
+            v[12],
+            v[13],
+            v[14],
+            v[15]
         );
+        if (fields != 16) begin
+          $display("TEST %s FAILED: bad line '%s'", test_name, line);
+          $finish;
+        end
         rails = v[0];
         cfg_win = 5'(v[1]);
         cfg_settle = 8'(v[2]);
@@ -309,6 +356,9 @@ module tb_pwrest;
         cfg_err_band = {8'(v[9]), 8'(v[8])};
         vset = {10'(v[11]), 10'(v[10])};
         cfg_contrast = 16'(v[12]);
+        cfg_pair_limit = 16'(v[13]);
+        cfg_offs_shift = 4'(v[14]);
+        cfg_pairs = 4'(v[15]);
       end else if (tag == "init") begin
         fields = $sscanf(line, "init %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]);
         state   = {2'(v[1]), 2'(v[0])};
@@ -318,7 +368,7 @@ module tb_pwrest;
         period_t rec;
         fields = $sscanf(
             line,
-            "p %d %d %d %d %d %d %d %d %d %d %d",
+            "p %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
             v[0],
             v[1],
             v[2],
@@ -329,9 +379,12 @@ module tb_pwrest;
             v[7],
             v[8],
             v[9],
-            v[10]
+            v[10],
+            v[11],
+            v[12],
+            v[13]
         );
-        if (fields != 11) begin
+        if (fields != 14) begin
           $display("TEST %s FAILED: bad line '%s'", test_name, line);
           $finish;
         end
@@ -346,6 +399,9 @@ module tb_pwrest;
         rec.ev       = v[8];
         rec.arg      = v[9];
         rec.cmd      = v[10];
+        rec.rail     = v[11];
+        rec.kind     = v[12];
+        rec.delta    = v[13];
         periods.push_back(rec);
       end else if (tag == "x") begin
         expected.push_back(line.substr(2, line.len() - 1));
@@ -396,6 +452,13 @@ module tb_pwrest;
     );
   endfunction
 
+  // Offset coefficients as {rail 1 HL, rail 1 LH, rail 0 HL, rail 0 LH}
+  logic signed [15:0] coef[4];
+
+  always_comb begin
+    for (int c = 0; c < 4; c++) coef[c] = offs[sel][16*c+:16];
+  end
+
   always @(posedge clk) begin
     if (running && rst_n) begin
       if (group_begin[sel]) check($sformatf("N %0d %0d", cur_period, order_out[sel]));
@@ -416,7 +479,7 @@ module tb_pwrest;
         end
         check(group_line());
         check($sformatf(
-              "V %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+              "V %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
               cur_period,
               verdict[sel],
               group_flag[sel],
@@ -435,7 +498,22 @@ module tb_pwrest;
               groups[sel],
               $signed(
                   contrast[sel]
-              )
+              ),
+              pair_flag[sel],
+              $signed(
+                  pair_c[sel]
+              ),
+              $signed(
+                  pair_o[sel]
+              ),
+              var_d[sel],
+              $signed(
+                  pair_d[sel]
+              ),
+              coef[0],
+              coef[1],
+              coef[2],
+              coef[3]
               ));
       end
     end
@@ -460,6 +538,9 @@ module tb_pwrest;
       order        = 1'b0;
       first        = 1'b0;
       abort        = 1'b0;
+      group_rail   = 1'b0;
+      group_type   = 1'b0;
+      group_delta  = '0;
       cfg_var_load = 1'b0;
       rej_pulse    = 1'b0;
       cur_cycle    = cyc;
@@ -491,6 +572,7 @@ module tb_pwrest;
           EV_DT_WR:    dt_wr[rec.arg] = 1'b1;
           EV_FLOOR_WR: floor_wr[rec.arg] = 1'b1;
           EV_STATE:    state[2*(rec.arg>>2)+:2] = 2'(rec.arg);
+          EV_VSET:     vset[10*(rec.arg>>10)+:10] = 10'(rec.arg);
           default:     ;
         endcase
       end
@@ -505,6 +587,9 @@ module tb_pwrest;
         first        = (rec.cmd & CMD_FIRST) != 0;
         abort        = ((rec.cmd & 3) == CMD_ABORT);
         cfg_var_load = ((rec.cmd & 3) == CMD_VAR_LOAD);
+        group_rail   = rec.rail[0];
+        group_type   = rec.kind[0];
+        group_delta  = 12'(rec.delta);
       end
     end
   endtask
