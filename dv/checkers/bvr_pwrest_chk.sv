@@ -19,6 +19,7 @@ module bvr_pwrest_chk #(
     input logic [1:0] bvr_pe_verdict_o,
     input logic       bvr_pe_group_flag_o,
     input logic       bvr_pe_pair_done_o,
+    input logic       bvr_pe_pair_flag_o,
     input logic       bvr_pe_group_begin_o,
     input logic       bvr_pe_lead_o
 );
@@ -101,6 +102,12 @@ module bvr_pwrest_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       bvr_pe_verdict_vld_o && bvr_pe_verdict_o != 2'd0 |-> bvr_pe_pair_done_o)
   else $error("verdict from a group that completed no pair");
+
+  a_pair_flag_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvr_pe_verdict_vld_o && bvr_pe_pair_flag_o |->
+      !bvr_pe_pair_done_o && !bvr_pe_group_flag_o && bvr_pe_verdict_o == 2'd0)
+  else $error("flagged pair with a test, a group flag or a verdict");
 
   // ---------------------------------------------------------------------------
   // Lead-in
