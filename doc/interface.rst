@@ -973,6 +973,57 @@ edge moves ``x`` by 2 ticks per tick of step) tells little about the
 coefficient, and its noise would otherwise move ``O`` of the next
 common-mode pair by many times the pair limit.
 
+The reset values below were derived from the six-phase convergence tests at
+20 A and 60 A against the plant model (0.8 V, ``W`` = 256, ``G`` = 8, 3 LSB
+rms noise on the input current, from the power-on dead times), with ``C`` and
+``delta`` recorded for every group.
+
+=========================  ==============  ==================================
+Value                      Reset           Meaning
+=========================  ==============  ==================================
+LH coefficient, each rail  -352 (0xFEA0)   -0.1375 mW per tick of ``x``
+HL coefficient, each rail  544 (0x0220)    0.2125 mW per tick of ``x``
+``OFFS_SHIFT``             2               Learning step of 3/16 at the reset
+                                           window and every common-mode step
+``PAIR_LIMIT``             2,000           200 mW of ``(C1 + C2) / 2W``
+=========================  ==============  ==================================
+
+The offset has opposite signs on the two edge types. At 20 A a common-mode
+step that shortens LH by 16 ticks from 205 raises ``(C1 + C2) / 2W`` by 119
+and 128 mW, and one that shortens HL lowers it by 83 and 76 mW. It also
+depends on the operating point. Per tick it is largest on the first 16-tick
+steps from 205 ticks (coefficients of about -1,650 on LH and 1,060 on HL at
+20 A) and two to six times smaller on the larger steps below 173 ticks, it
+changes sign on LH close to the optimum, and at 60 A it is mostly below the
+noise. One coefficient per edge type therefore has to
+follow the dead times as the decisions move them, and its reset value only
+has to start it near the offset at both loads. Each reset value is the mean,
+with the two loads weighted equally, of the coefficients measured on the
+common-mode pairs of its edge type (LH -755 at 20 A and 38 at 60 A, HL 632
+and 437), so the first pairs at either load start about equally far from it.
+
+At a steady load ``C`` carries the noise of the phase-current readings. Over
+the trim pairs of the same runs, whose reading offset is small,
+``(C1 + C2) / 2W`` has a standard deviation of 19 mW at 20 A and 28 mW at
+60 A. Replaying the recorded pairs through the learning rule from the reset
+values gives a largest ``|C1 + C2 - O| / 2W`` of 153 mW at 20 A and 107 mW at
+60 A with ``OFFS_SHIFT`` = 2 (145 and 117 mW with 1, 155 and 107 mW with 3),
+with a root mean square of 49 and 47 mW. The largest residuals come from
+pairs whose dead times have moved far since the coefficient last learned,
+not from the noise. ``PAIR_LIMIT`` is set above every replayed pair, so a
+common-mode step of up to 64 ticks at a steady load does not trip it, and
+well under the contrast of a load that turns round inside a group (about
+800 mW) or toggles near the window rate (up to 2 W).
+
+With ``OFFS_SHIFT`` = 2 and ``W`` = 256, one learning step removes 3/16 of
+the coefficient's error at the common-mode steps of 16, 32 and 64 ticks
+(``x`` of 192, 384 and 768). From the reset values the first common-mode
+pairs start about 100 mW (LH) and 40 mW (HL) from the offset measured at
+20 A, and about 100 mW (LH) and 20 mW (HL) from the one at 60 A, all under the
+pair limit. At a steady operating point the error falls below 10 mW, half the
+steady-load noise of a pair, after about 11 LH and 7 HL pairs at 20 A and
+10 LH and 2 HL pairs at 60 A.
+
 11. Dead-Time Optimizer
 =======================
 
