@@ -791,9 +791,8 @@ Step  Update
       ``n <- n + 1``, and otherwise neither changes
 2     ``V <- V + floor((Z1^2 - V) / 2^VAR_SHIFT)``, and then
       ``V <- V + floor((Z2^2 - V) / 2^VAR_SHIFT)``
-3     ``D = dP1 - dP2`` saturated to ``+-(2^23 - 1)``, the target
-      ``U = min(floor(5 D^2 / 2), 2^46 - 1)``, and
-      ``V_D <- V_D + floor((U - V_D) / 2^VAR_SHIFT)``
+3     ``D = dP1 - dP2`` saturated to ``+-(2^23 - 1)``, and
+      ``V_D <- min(2^46 - 1, V_D + floor((floor(5 D^2 / 2) - V_D) / 2^VAR_SHIFT))``
 4     ``j <- j + 1``, saturating at 31
 ====  ========================================================================
 

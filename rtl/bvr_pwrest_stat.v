@@ -56,7 +56,9 @@ module bvr_pwrest_stat #(
   localparam integer SQ_W = 2 * MAG_W;
   localparam integer VAR_W = SQ_W;
   localparam integer VDIFF_W = VAR_W + 1;
-  localparam integer TARGET_W = VAR_W + 3;
+  localparam integer FIVE_D_W = VAR_W + 3;
+  localparam integer TARGET_W = FIVE_D_W - 1;
+  localparam integer VDDIFF_W = TARGET_W + 1;
   localparam integer K_W = 8;
   localparam integer KT_W = K_W + BVR_LOOK_W;
   localparam integer KT2_W = 2 * KT_W;
@@ -471,8 +473,8 @@ module bvr_pwrest_stat #(
   reg  [ VDIFF_W-1:0] vdiff_q;
   reg  [   VAR_W-1:0] var_one_q;
   reg  [   VAR_W-1:0] var_new_q;
-  reg  [   VAR_W-1:0] target_q;
-  reg  [ VDIFF_W-1:0] vddiff_q;
+  reg  [TARGET_W-1:0] target_q;
+  reg  [VDDIFF_W-1:0] vddiff_q;
   reg  [   VAR_W-1:0] var_d_new_q;
   reg  [  FIVE_W-1:0] five_q;
   reg                 beats_q;
@@ -480,9 +482,9 @@ module bvr_pwrest_stat #(
   reg                 var_step_q;
   reg                 five_vld_q;
   wire [ VDIFF_W-1:0] vstep = $signed(vdiff_q) >>> var_shift_i;
-  wire [ VDIFF_W-1:0] vdstep = $signed(vddiff_q) >>> var_shift_i;
-  wire [TARGET_W-1:0] d2_five = {3'b000, d2_q} + {1'b0, d2_q, 2'b00};
-  wire [TARGET_W-1:1] d2_half = d2_five[TARGET_W-1:1];
+  wire [VDDIFF_W-1:0] vdstep = $signed(vddiff_q) >>> var_shift_i;
+  wire [FIVE_D_W-1:0] d2_five = {3'b000, d2_q} + {1'b0, d2_q, 2'b00};
+  wire [TARGET_W-1:0] var_d_sum = {{(TARGET_W - VAR_W) {1'b0}}, var_d_now} + vdstep[TARGET_W-1:0];
   wire [    KV_W-1:0] kv_cut = kv_q >> KT_FRAC2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -490,8 +492,8 @@ module bvr_pwrest_stat #(
       vdiff_q     <= {VDIFF_W{1'b0}};
       var_one_q   <= {VAR_W{1'b0}};
       var_new_q   <= {VAR_W{1'b0}};
-      target_q    <= {VAR_W{1'b0}};
-      vddiff_q    <= {VDIFF_W{1'b0}};
+      target_q    <= {TARGET_W{1'b0}};
+      vddiff_q    <= {VDDIFF_W{1'b0}};
       var_d_new_q <= {VAR_W{1'b0}};
       five_q      <= {FIVE_W{1'b0}};
       beats_q     <= 1'b0;
@@ -511,12 +513,15 @@ module bvr_pwrest_stat #(
       if (z2_vld_q) vdiff_q <= {1'b0, z2_q} - {1'b0, var_one_q};
       if (var_step_q) var_new_q <= var_one_q + vstep[VAR_W-1:0];
 
-      // V_D towards floor(5 D^2 / 2), which is limited to 46 bits
+      // V_D towards floor(5 D^2 / 2), the result limited to 46 bits
       if (post_q[0]) begin
-        target_q <= (d2_half[TARGET_W-1:VAR_W+1] != 2'd0) ? {VAR_W{1'b1}} : d2_half[VAR_W:1];
+        target_q <= d2_five[FIVE_D_W-1:1];
       end
-      if (post_q[1]) vddiff_q <= {1'b0, target_q} - {1'b0, var_d_now};
-      if (post_q[2]) var_d_new_q <= var_d_now + vdstep[VAR_W-1:0];
+      if (post_q[1]) vddiff_q <= {1'b0, target_q} - {{(VDDIFF_W - VAR_W) {1'b0}}, var_d_now};
+      if (post_q[2]) begin
+        var_d_new_q <= (var_d_sum[TARGET_W-1:VAR_W] != {(TARGET_W - VAR_W) {1'b0}}) ?
+            {VAR_W{1'b1}} : var_d_sum[VAR_W-1:0];
+      end
 
       // 5 S^2 2^16 against n (K T)^2 Vmax, with the low 16 bits dropped
       if (five_vld_q) five_q <= {3'b000, s2_q} + {1'b0, s2_q, 2'b00};
@@ -583,7 +588,7 @@ module bvr_pwrest_stat #(
   wire               s_zero = (s_new_q == {S_W{1'b0}});
 
   wire unused_bits = &{1'b0, m1_prod[M1_P_W-1:KV_W], m2_prod[M2_P_W-1:SQ_W], s_neg[S_W-1],
-      vstep[VDIFF_W-1:VAR_W], vdstep[VDIFF_W-1:VAR_W], d2_five[0],
+      vstep[VDIFF_W-1:VAR_W], vdstep[VDDIFF_W-1:TARGET_W], d2_five[0],
       look_ahead[N_W-1:LOOK_IDX_W], kv_cut[KV_W-1:FIVE_W], d_sat[D_W-1]};
 
   always @(posedge clk or negedge rst_n) begin
