@@ -176,6 +176,7 @@ module bvr_pwrest_offs #(
   wire [LIMIT_W-7:0] limit_blocks = limit_i * blocks;
   wire [   XMAG_W-1:0] x_less = x_mag_q - 1'b1;
   wire [    LEN_W-1:0] x_bits = bitlen(x_less);
+  wire [    LEN_W-1:0] win_bits = bitlen({{(XMAG_W - 5) {1'b0}}, win_i});
   wire [       X_W-1:0] x_neg = -x_q;
   wire [      XW_W-1:0] xw_neg = -xw_q;
   wire [    COEF_W-1:0] a_sel = coef_q[index*COEF_W+:COEF_W];
@@ -205,7 +206,7 @@ module bvr_pwrest_offs #(
         csum_q    <= {c_held_q[C_W-1], c_held_q} + {contrast_i[C_W-1], contrast_i};
         limit_q   <= {limit_blocks, 6'd0};
         blocks_q  <= blocks;
-        win_len_q <= bitlen({{(XMAG_W - 5) {1'b0}}, win_i});
+        win_len_q <= win_bits;
         index_q   <= index;
         a_q       <= a_sel;
       end

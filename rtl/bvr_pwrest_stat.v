@@ -272,6 +272,8 @@ module bvr_pwrest_stat #(
   wire [      S_W-1:0] s_neg = -s_pool;
   wire [      D_W-1:0] d_sat = ($signed(d_full_q) > $signed(D_MAX)) ? D_MAX :
       ($signed(d_full_q) < $signed(D_MIN)) ? D_MIN : d_full_q;
+  wire [      D_W-1:0] d_neg = -d_sat;
+  wire [    MAG_W-1:0] d_mag = d_sat[D_W-1] ? d_neg[MAG_W-1:0] : d_sat[MAG_W-1:0];
   wire [      N_W-1:0] j_next = (j_q != J_MAX) ? j_q + 1'b1 : j_q;
   wire [      N_W-1:0] pairs = (pairs_i == 4'd0) ? 5'd1 : {1'b0, pairs_i};
   wire [      N_W-1:0] look_ahead = j_next - pairs;
@@ -304,7 +306,7 @@ module bvr_pwrest_stat #(
         n_new_q <= (n_one_q != N_MAX) ? n_one_q + 1'b1 : n_one_q;
         s_mag_q <= s_pool[S_W-1] ? s_neg[S_MAG_W-1:0] : s_pool[S_MAG_W-1:0];
         d_new_q <= d_sat[TRUNC_W-1:0];
-        d_mag_q <= magnitude(d_sat[TRUNC_W-1:0]);
+        d_mag_q <= d_mag;
       end
     end
   end
@@ -589,7 +591,7 @@ module bvr_pwrest_stat #(
 
   wire unused_bits = &{1'b0, m1_prod[M1_P_W-1:KV_W], m2_prod[M2_P_W-1:SQ_W], s_neg[S_W-1],
       vstep[VDIFF_W-1:VAR_W], vdstep[VDDIFF_W-1:TARGET_W], d2_five[0],
-      look_ahead[N_W-1:LOOK_IDX_W], kv_cut[KV_W-1:FIVE_W], d_sat[D_W-1]};
+      look_ahead[N_W-1:LOOK_IDX_W], kv_cut[KV_W-1:FIVE_W], d_sat[D_W-1], d_neg[D_W-1:MAG_W]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
