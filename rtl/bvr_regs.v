@@ -58,9 +58,17 @@ module bvr_regs #(
     input wire [      4:0] bvr_pe_groups_i,
     input wire [     28:0] bvr_pe_sum_i,
     input wire [     31:0] bvr_pe_contrast_i,
+    input wire             bvr_pe_pair_flag_i,
+    input wire [     63:0] bvr_pe_offs_i,
+    input wire [     31:0] bvr_pe_pair_c_i,
+    input wire [     31:0] bvr_pe_pair_o_i,
+    input wire [     45:0] bvr_pe_var_d_i,
+    input wire [     23:0] bvr_pe_d_i,
     input wire [RAILS-1:0] bvr_opt_converged_i,
     input wire [RAILS-1:0] bvr_opt_trim_settled_i,
+    input wire [RAILS-1:0] bvr_opt_stalled_i,
     input wire [     15:0] bvr_opt_decisions_i,
+    input wire [     15:0] bvr_opt_drops_i,
     input wire [     17:0] bvr_opt_learn_i,
     input wire [      4:0] bvr_opt_group_i,
     input wire [      7:0] bvr_opt_step_i,
@@ -129,7 +137,11 @@ module bvr_regs #(
     output wire [ 9:0] bvr_regs_pe_load_delta_o,
     output wire [15:0] bvr_regs_pe_contrast_o,
     output wire [ 3:0] bvr_regs_opt_pairs_o,
-    output wire [ 7:0] bvr_regs_opt_trim_step_max_o
+    output wire [ 3:0] bvr_regs_opt_pairs_max_o,
+    output wire [ 7:0] bvr_regs_opt_trim_step_max_o,
+    output wire [ 3:0] bvr_regs_opt_reruns_o,
+    output wire [15:0] bvr_regs_pe_pair_limit_o,
+    output wire [ 3:0] bvr_regs_pe_offs_shift_o
 );
 
 
@@ -238,9 +250,16 @@ module bvr_regs #(
       .bvr_pe_var_i          (bvr_pe_var_i),
       .bvr_pe_sum_i          (bvr_pe_sum_i),
       .bvr_pe_contrast_i     (bvr_pe_contrast_i),
+      .bvr_pe_offs_i         (bvr_pe_offs_i),
+      .bvr_pe_pair_c_i       (bvr_pe_pair_c_i),
+      .bvr_pe_pair_o_i       (bvr_pe_pair_o_i),
+      .bvr_pe_var_d_i        (bvr_pe_var_d_i),
+      .bvr_pe_d_i            (bvr_pe_d_i),
       .bvr_opt_converged_i   (bvr_opt_converged_i),
       .bvr_opt_trim_settled_i(bvr_opt_trim_settled_i),
+      .bvr_opt_stalled_i     (bvr_opt_stalled_i),
       .bvr_opt_decisions_i   (bvr_opt_decisions_i),
+      .bvr_opt_drops_i       (bvr_opt_drops_i),
       .bvr_opt_learn_i       (bvr_opt_learn_i),
       .bvr_opt_group_i       (bvr_opt_group_i),
       .bvr_opt_step_i        (bvr_opt_step_i),
@@ -320,10 +339,12 @@ module bvr_regs #(
       .bvr_pe_busy_i         (bvr_pe_busy_i),
       .bvr_pe_flag_i         (bvr_pe_flag_i),
       .bvr_pe_pair_done_i    (bvr_pe_pair_done_i),
+      .bvr_pe_pair_flag_i    (bvr_pe_pair_flag_i),
       .bvr_pe_order_i        (bvr_pe_order_i),
       .bvr_pe_lead_i         (bvr_pe_lead_i),
       .bvr_pe_pool_n_i       (bvr_pe_pool_n_i),
       .bvr_pe_groups_i       (bvr_pe_groups_i),
+      .bvr_opt_stalled_i     (bvr_opt_stalled_i),
       .status_word_o         (status_word),
       .irq_status_o          (irq_status),
       .irq_enable_o          (irq_enable),
@@ -395,8 +416,16 @@ module bvr_regs #(
       global_live[BVR_GLOBAL_PE_CONTRAST*32+BVR_PE_LOADC_LIM_LSB+:BVR_PE_LOADC_LIM_W];
   assign bvr_regs_opt_pairs_o =
       global_live[BVR_GLOBAL_OPT_POOL*32+BVR_OPT_PAIRS_LSB+:BVR_NIBBLE_FIELD_W];
+  assign bvr_regs_opt_pairs_max_o =
+      global_live[BVR_GLOBAL_OPT_POOL*32+BVR_OPT_PAIRS_MAX_LSB+:BVR_NIBBLE_FIELD_W];
   assign bvr_regs_opt_trim_step_max_o =
       global_live[BVR_GLOBAL_OPT_POOL*32+BVR_OPT_TRIM_MAX_LSB+:BVR_DT_W];
+  assign bvr_regs_opt_reruns_o =
+      global_live[BVR_GLOBAL_OPT_POOL*32+BVR_OPT_RERUNS_LSB+:BVR_NIBBLE_FIELD_W];
+  assign bvr_regs_pe_pair_limit_o =
+      global_live[BVR_GLOBAL_PE_PAIR*32+BVR_PE_PAIR_LIMIT_LSB+:BVR_PE_LOADC_LIM_W];
+  assign bvr_regs_pe_offs_shift_o =
+      global_live[BVR_GLOBAL_PE_PAIR*32+BVR_PE_OFFS_SHIFT_LSB+:BVR_NIBBLE_FIELD_W];
 
   // ===========================================================================
   // Rail banks

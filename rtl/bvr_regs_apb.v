@@ -49,8 +49,8 @@ module bvr_regs_apb #(
 
     // Status and event words
     input wire [     31:0] status_word_i,
-    input wire [      4:0] irq_status_i,
-    input wire [      4:0] irq_enable_i,
+    input wire [      5:0] irq_status_i,
+    input wire [      5:0] irq_enable_i,
     input wire [RAILS-1:0] commit_read_i,
     input wire [     31:0] pe_status_word_i,
     input wire [      4:0] learn_sel_i,
@@ -69,9 +69,16 @@ module bvr_regs_apb #(
     input wire [       45:0] bvr_pe_var_i,
     input wire [       28:0] bvr_pe_sum_i,
     input wire [       31:0] bvr_pe_contrast_i,
+    input wire [       63:0] bvr_pe_offs_i,
+    input wire [       31:0] bvr_pe_pair_c_i,
+    input wire [       31:0] bvr_pe_pair_o_i,
+    input wire [       45:0] bvr_pe_var_d_i,
+    input wire [       23:0] bvr_pe_d_i,
     input wire [  RAILS-1:0] bvr_opt_converged_i,
     input wire [  RAILS-1:0] bvr_opt_trim_settled_i,
+    input wire [  RAILS-1:0] bvr_opt_stalled_i,
     input wire [       15:0] bvr_opt_decisions_i,
+    input wire [       15:0] bvr_opt_drops_i,
     input wire [       17:0] bvr_opt_learn_i,
     input wire [        4:0] bvr_opt_group_i,
     input wire [        7:0] bvr_opt_step_i,
@@ -122,7 +129,8 @@ module bvr_regs_apb #(
         BVR_GLOBAL_PE_VAR_INIT: global_addr = BVR_REG_PE_VAR_INIT;
         BVR_GLOBAL_PE_LIMITS:   global_addr = BVR_REG_PE_LIMITS;
         BVR_GLOBAL_OPT_POOL:    global_addr = BVR_REG_OPT_POOL;
-        default:                global_addr = BVR_REG_PE_CONTRAST;
+        BVR_GLOBAL_PE_CONTRAST: global_addr = BVR_REG_PE_CONTRAST;
+        default:                global_addr = BVR_REG_PE_PAIR;
       endcase
     end
   endfunction
@@ -169,6 +177,7 @@ module bvr_regs_apb #(
     opt_status_comb                                     = 32'd0;
     opt_status_comb[BVR_OPT_CONVERGED_LSB+:RAILS]       = bvr_opt_converged_i;
     opt_status_comb[BVR_OPT_TRIM_SETTLED_LSB+:RAILS]    = bvr_opt_trim_settled_i;
+    opt_status_comb[BVR_OPT_STALLED_LSB+:RAILS]         = bvr_opt_stalled_i;
     opt_status_comb[BVR_OPT_GROUP_LSB+:BVR_OPT_GROUP_W] = bvr_opt_group_i;
     opt_status_comb[BVR_OPT_CUR_STEP_LSB+:BVR_DT_W]     = bvr_opt_step_i;
   end
@@ -263,7 +272,8 @@ module bvr_regs_apb #(
       end
       BVR_REG_OPT_DECISIONS: begin
         hit_read_only = 1'b1;
-        read_word     = {16'd0, bvr_opt_decisions_i} << BVR_OPT_DECISIONS_LSB;
+        read_word     = ({16'd0, bvr_opt_decisions_i} << BVR_OPT_DECISIONS_LSB) |
+                        ({16'd0, bvr_opt_drops_i} << BVR_OPT_DROPS_LSB);
       end
       BVR_REG_PE_DP: begin
         hit_read_only = 1'b1;
@@ -297,8 +307,38 @@ module bvr_regs_apb #(
         hit_read_only = 1'b1;
         read_word     = bvr_pe_contrast_i;
       end
+      BVR_REG_PE_OFFS0: begin
+        hit_read_only = 1'b1;
+        read_word     = bvr_pe_offs_i[BVR_WORD_W-1:0];
+      end
+      BVR_REG_PE_PAIRC: begin
+        hit_read_only = 1'b1;
+        read_word     = bvr_pe_pair_c_i;
+      end
+      BVR_REG_PE_PAIRO: begin
+        hit_read_only = 1'b1;
+        read_word     = bvr_pe_pair_o_i;
+      end
+      BVR_REG_PE_VARD_LO: begin
+        hit_read_only = 1'b1;
+        read_word     = bvr_pe_var_d_i[BVR_WORD_W-1:0];
+      end
+      BVR_REG_PE_VARD_HI: begin
+        hit_read_only = 1'b1;
+        read_word     = {18'd0, bvr_pe_var_d_i[BVR_PE_VAR_W-1:BVR_PE_VAR_HI_LSB]};
+      end
+      BVR_REG_PE_D: begin
+        hit_read_only = 1'b1;
+        read_word     = {{(BVR_WORD_W - BVR_PE_D_W) {bvr_pe_d_i[BVR_PE_D_W-1]}}, bvr_pe_d_i};
+      end
       default: ;
     endcase
+
+    // Rail-1 offsets, with two rails only
+    if (RAILS > 1 && bvr_paddr_i == BVR_REG_PE_OFFS1) begin
+      hit_read_only = 1'b1;
+      read_word     = bvr_pe_offs_i[2*BVR_WORD_W-1:BVR_WORD_W];
+    end
 
     // Configuration words
     for (i = 0; i < GLOBALS; i = i + 1) begin
@@ -405,8 +445,9 @@ module bvr_regs_apb #(
           wsel_fault_o, wsel_irq_status_o, wsel_irq_enable_o, wsel_commit_o,
           wsel_cnt_clear_o, wsel_learn_sel_o} = wsel_q;
 
-  // The spare fault cause and, with one rail, the rail-1 channel words and
-  // reject counter are read nowhere
-  wire unused_inputs = ^{bvr_fe_rej_cnt_i, fe_range_shadow_i, fe_chan_shadow_i, bvr_seq_fault_i};
+  // The spare fault cause and, with one rail, the rail-1 channel words,
+  // reject counter and offsets are read nowhere
+  wire unused_inputs = ^{bvr_fe_rej_cnt_i, fe_range_shadow_i, fe_chan_shadow_i, bvr_seq_fault_i,
+                         bvr_pe_offs_i};
 
 endmodule

@@ -72,7 +72,8 @@ module bvr_regs_cfg #(
         BVR_GLOBAL_PE_VAR_INIT: global_mask = BVR_MASK_PE_VAR_INIT;
         BVR_GLOBAL_PE_LIMITS:   global_mask = BVR_MASK_PE_LIMITS;
         BVR_GLOBAL_OPT_POOL:    global_mask = BVR_MASK_OPT_POOL;
-        default:                global_mask = BVR_MASK_PE_CONTRAST;
+        BVR_GLOBAL_PE_CONTRAST: global_mask = BVR_MASK_PE_CONTRAST;
+        default:                global_mask = BVR_MASK_PE_PAIR;
       endcase
     end
   endfunction
@@ -95,7 +96,8 @@ module bvr_regs_cfg #(
         BVR_GLOBAL_PE_VAR_INIT: global_reset = BVR_RESET_PE_VAR_INIT;
         BVR_GLOBAL_PE_LIMITS:   global_reset = BVR_RESET_PE_LIMITS;
         BVR_GLOBAL_OPT_POOL:    global_reset = BVR_RESET_OPT_POOL;
-        default:                global_reset = BVR_RESET_PE_CONTRAST;
+        BVR_GLOBAL_PE_CONTRAST: global_reset = BVR_RESET_PE_CONTRAST;
+        default:                global_reset = BVR_RESET_PE_PAIR;
       endcase
     end
   endfunction

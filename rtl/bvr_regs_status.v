@@ -34,15 +34,17 @@ module bvr_regs_status #(
     input wire               bvr_pe_busy_i,
     input wire               bvr_pe_flag_i,
     input wire               bvr_pe_pair_done_i,
+    input wire               bvr_pe_pair_flag_i,
     input wire               bvr_pe_order_i,
     input wire               bvr_pe_lead_i,
     input wire [        4:0] bvr_pe_pool_n_i,
     input wire [        4:0] bvr_pe_groups_i,
+    input wire [  RAILS-1:0] bvr_opt_stalled_i,
 
     // Read words
     output wire [     31:0] status_word_o,
-    output wire [      4:0] irq_status_o,
-    output wire [      4:0] irq_enable_o,
+    output wire [      5:0] irq_status_o,
+    output wire [      5:0] irq_enable_o,
     output wire [RAILS-1:0] commit_read_o,
     output wire [     31:0] pe_status_word_o,
 
@@ -94,6 +96,7 @@ module bvr_regs_status #(
   reg  [BVR_IRQ_W-1:0] irq_status_q;
   reg  [BVR_IRQ_W-1:0] irq_enable_q;
   reg                  irq_q;
+  reg  [    RAILS-1:0] stalled_q;
   wire [BVR_IRQ_W-1:0] irq_set;
   wire [BVR_IRQ_W-1:0] irq_clear;
   wire [BVR_IRQ_W-1:0] irq_status_next;
@@ -105,6 +108,7 @@ module bvr_regs_status #(
   assign irq_set[BVR_IRQ_SHOOT] = |bvr_prot_shoot_i;
   assign irq_set[BVR_IRQ_OC_CUT] = bvr_prot_oc_evt_i;
   assign irq_set[BVR_IRQ_REJECT] = bvr_fe_rej_evt_i;
+  assign irq_set[BVR_IRQ_STALLED] = |(bvr_opt_stalled_i & ~stalled_q);
 
   assign irq_clear       = {BVR_IRQ_W{write_i & wsel_irq_status_i}} &
                            pwdata_i[BVR_IRQ_W-1:0] & strobe_mask_i[BVR_IRQ_W-1:0];
@@ -119,10 +123,12 @@ module bvr_regs_status #(
       irq_status_q <= {BVR_IRQ_W{1'b0}};
       irq_enable_q <= {BVR_IRQ_W{1'b0}};
       irq_q        <= 1'b0;
+      stalled_q    <= {RAILS{1'b0}};
     end else begin
       irq_status_q <= irq_status_next;
       irq_enable_q <= irq_enable_next;
       irq_q        <= |(irq_status_next & irq_enable_next);
+      stalled_q    <= bvr_opt_stalled_i;
     end
   end
 
@@ -172,16 +178,19 @@ module bvr_regs_status #(
   reg [BVR_VERDICT_W-1:0] verdict_q;
   reg                     group_flag_q;
   reg                     pair_q;
+  reg                     pair_flag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdict_q    <= {BVR_VERDICT_W{1'b0}};
       group_flag_q <= 1'b0;
       pair_q       <= 1'b0;
+      pair_flag_q  <= 1'b0;
     end else if (bvr_pe_verdict_vld_i) begin
       verdict_q    <= bvr_pe_verdict_i;
       group_flag_q <= bvr_pe_group_flag_i;
       pair_q       <= bvr_pe_pair_done_i;
+      pair_flag_q  <= bvr_pe_pair_flag_i;
     end
   end
 
@@ -193,7 +202,8 @@ module bvr_regs_status #(
                             ({31'd0, bvr_pe_lead_i} << BVR_PE_LEAD) |
                             ({31'd0, pair_q} << BVR_PE_PAIR) |
                             ({27'd0, bvr_pe_pool_n_i} << BVR_PE_POOL_N_LSB) |
-                            ({27'd0, bvr_pe_groups_i} << BVR_PE_GROUPS_LSB);
+                            ({27'd0, bvr_pe_groups_i} << BVR_PE_GROUPS_LSB) |
+                            ({31'd0, pair_flag_q} << BVR_PE_PAIR_FLAG);
 
   // Only the low byte and the interrupt bits of the write data are read here
   wire unused_data = ^{pwdata_i[31:8], strobe_mask_i[31:8]};

@@ -52,6 +52,15 @@
 #define BVR_REG_PE_CONTRAST     0x0C0u
 #define BVR_REG_PE_SUM          0x0C4u
 #define BVR_REG_PE_LOADC        0x0C8u
+#define BVR_REG_PE_PAIR         0x0CCu
+#define BVR_REG_PE_OFFS0        0x0D0u
+#define BVR_REG_PE_OFFS1        0x0D4u
+#define BVR_REG_PE_PAIRC        0x0D8u
+#define BVR_REG_PE_PAIRO        0x0DCu
+#define BVR_REG_PE_VARD_LO      0x0E0u
+#define BVR_REG_PE_VARD_HI      0x0E4u
+#define BVR_REG_PE_D            0x0E8u
+#define BVR_REG_PE_OFFS(r)      (BVR_REG_PE_OFFS0 + 4u * (uint32_t)(r))
 
 /* -----------------------------------------------------------------------------
  * Rail registers at base plus rail times stride plus offset
@@ -142,7 +151,8 @@
 #define BVR_IRQ_SHOOT                 0x00000004u
 #define BVR_IRQ_OC_CUT                0x00000008u
 #define BVR_IRQ_REJECT                0x00000010u
-#define BVR_IRQ_ALL                   0x0000001Fu
+#define BVR_IRQ_STALLED               0x00000020u
+#define BVR_IRQ_ALL                   0x0000003Fu
 
 #define BVR_FAULT_OC                  0x00000001u
 #define BVR_FAULT_OV                  0x00000002u
@@ -278,8 +288,12 @@
 #define BVR_OPT_SETTLE_MASK           0x0000FFFFu
 #define BVR_OPT_PAIRS_SHIFT           0u
 #define BVR_OPT_PAIRS_MASK            0x0000000Fu
+#define BVR_OPT_PAIRS_MAX_SHIFT       4u
+#define BVR_OPT_PAIRS_MAX_MASK        0x000000F0u
 #define BVR_OPT_TRIM_MAX_STEP_SHIFT   8u
 #define BVR_OPT_TRIM_MAX_STEP_MASK    0x0000FF00u
+#define BVR_OPT_RERUNS_SHIFT          16u
+#define BVR_OPT_RERUNS_MASK           0x000F0000u
 
 /* The window is 32 (WIN + 1) periods and K has 4 fractional bits */
 #define BVR_PE_WIN_SHIFT              0u
@@ -299,6 +313,19 @@
 #define BVR_PE_CONTRAST_LIMIT_SHIFT   0u
 #define BVR_PE_CONTRAST_LIMIT_MASK    0x0000FFFFu
 
+/* Pair limit in 0.1 mW and the step shift of the offset learning */
+#define BVR_PE_PAIR_LIMIT_SHIFT       0u
+#define BVR_PE_PAIR_LIMIT_MASK        0x0000FFFFu
+#define BVR_PE_OFFS_SHIFT_SHIFT       16u
+#define BVR_PE_OFFS_SHIFT_MASK        0x000F0000u
+
+/* PE_OFFS0 and PE_OFFS1 hold one rail's signed offset coefficients, 8
+ * fractional bits, in 0.1 mW per tick of summed B - A */
+#define BVR_PE_OFFS_LH_SHIFT          0u
+#define BVR_PE_OFFS_LH_MASK           0x0000FFFFu
+#define BVR_PE_OFFS_HL_SHIFT          16u
+#define BVR_PE_OFFS_HL_MASK           0xFFFF0000u
+
 #define BVR_LEARN_SEL_PHASE_SHIFT     0u
 #define BVR_LEARN_SEL_PHASE_MASK      0x00000007u
 #define BVR_LEARN_SEL_BAND_SHIFT      3u
@@ -312,15 +339,18 @@
 
 #define BVR_OPT_CONVERGED(r)          (0x1u << (uint32_t)(r))
 #define BVR_OPT_TRIM_SETTLED(r)       (0x4u << (uint32_t)(r))
+#define BVR_OPT_STALLED(r)            (0x10u << (uint32_t)(r))
 #define BVR_OPT_GROUP_SHIFT           8u
 #define BVR_OPT_GROUP_MASK            0x00001F00u
 #define BVR_OPT_STEP_SHIFT            16u
 #define BVR_OPT_STEP_MASK             0x00FF0000u
 #define BVR_OPT_DECISIONS_SHIFT       0u
 #define BVR_OPT_DECISIONS_MASK        0x0000FFFFu
+#define BVR_OPT_DROPS_SHIFT           16u
+#define BVR_OPT_DROPS_MASK            0xFFFF0000u
 
-/* PE_DP and PE_Z read as 24-bit values and PE_SUM as a 29-bit value, all
- * sign-extended to 32 bits */
+/* PE_DP, PE_Z and PE_D read as 24-bit values and PE_SUM as a 29-bit value,
+ * all sign-extended to 32 bits. PE_VARD_HI has the layout of PE_VAR_HI. */
 #define BVR_PE_VAR_HI_SHIFT           0u
 #define BVR_PE_VAR_HI_MASK            0x00003FFFu
 #define BVR_PE_VERDICT_SHIFT          0u
@@ -338,6 +368,7 @@
 #define BVR_PE_POOL_N_MASK            0x00001F00u
 #define BVR_PE_GROUPS_SHIFT           16u
 #define BVR_PE_GROUPS_MASK            0x001F0000u
+#define BVR_PE_PAIR_FLAGGED           0x00200000u
 
 #define BVR_PHASE_STATE_SHIFT(p)      (3u * (uint32_t)(p))
 #define BVR_PHASE_STATE_MASK(p)       (0x7u << BVR_PHASE_STATE_SHIFT(p))
@@ -398,8 +429,9 @@
 #define BVR_PE_VAR_INIT_RESET         0x01000000u
 #define BVR_PE_LIMITS_RESET           0x00140008u
 #define BVR_LEARN_SEL_RESET           0x00000000u
-#define BVR_OPT_POOL_RESET            0x00001002u
+#define BVR_OPT_POOL_RESET            0x00041082u
 #define BVR_PE_CONTRAST_RESET         0x00000FA0u
+#define BVR_PE_PAIR_RESET             0x000403E8u
 
 /* Coefficient reset words of a rail: the six-phase bank, or the four- and
  * two-phase banks of rails 0 and 1 in the 4+2 build */

@@ -54,6 +54,14 @@ localparam [11:0] BVR_REG_OPT_POOL      = 12'h0BC;
 localparam [11:0] BVR_REG_PE_CONTRAST   = 12'h0C0;
 localparam [11:0] BVR_REG_PE_SUM        = 12'h0C4;
 localparam [11:0] BVR_REG_PE_LOADC      = 12'h0C8;
+localparam [11:0] BVR_REG_PE_PAIR       = 12'h0CC;
+localparam [11:0] BVR_REG_PE_OFFS0      = 12'h0D0;
+localparam [11:0] BVR_REG_PE_OFFS1      = 12'h0D4;
+localparam [11:0] BVR_REG_PE_PAIRC      = 12'h0D8;
+localparam [11:0] BVR_REG_PE_PAIRO      = 12'h0DC;
+localparam [11:0] BVR_REG_PE_VARD_LO    = 12'h0E0;
+localparam [11:0] BVR_REG_PE_VARD_HI    = 12'h0E4;
+localparam [11:0] BVR_REG_PE_D          = 12'h0E8;
 
 // -----------------------------------------------------------------------------
 // Per rail, base plus rail times stride
@@ -97,7 +105,7 @@ localparam [11:0] BVR_REG_SHOOT_CNT   = 12'h334;
 // -----------------------------------------------------------------------------
 // Global configuration words, in register-block storage order
 // -----------------------------------------------------------------------------
-localparam integer BVR_GLOBALS             = 16;
+localparam integer BVR_GLOBALS             = 17;
 localparam integer BVR_GLOBAL_CTRL         = 0;
 localparam integer BVR_GLOBAL_PWM_CFG      = 1;
 localparam integer BVR_GLOBAL_COMP_CLAMP   = 2;
@@ -114,6 +122,7 @@ localparam integer BVR_GLOBAL_PE_VAR_INIT  = 12;
 localparam integer BVR_GLOBAL_PE_LIMITS    = 13;
 localparam integer BVR_GLOBAL_OPT_POOL     = 14;
 localparam integer BVR_GLOBAL_PE_CONTRAST  = 15;
+localparam integer BVR_GLOBAL_PE_PAIR      = 16;
 localparam integer BVR_RAIL_WORDS          = 14;
 
 // -----------------------------------------------------------------------------
@@ -173,9 +182,13 @@ localparam [31:0] BVR_RST_PE_VAR_INIT   = 32'h0100_0000;
 localparam [15:0] BVR_RST_PE_REJ_LIMIT  = 16'd8;
 localparam [9:0]  BVR_RST_PE_LOAD_DELTA = 10'd20;
 localparam [3:0]  BVR_RST_OPT_PAIRS     = 4'd2;
+localparam [3:0]  BVR_RST_OPT_PAIRS_MAX = 4'd8;
 localparam [7:0]  BVR_RST_OPT_TRIM_MAX  = 8'd16;
+localparam [3:0]  BVR_RST_OPT_RERUNS    = 4'd4;
 localparam [15:0] BVR_RST_PE_LOADC_LIM  = 16'd4000;
 localparam [4:0]  BVR_RST_LEARN_SEL     = 5'd0;
+localparam [15:0] BVR_RST_PE_PAIR_LIMIT = 16'd1000;
+localparam [3:0]  BVR_RST_PE_OFFS_SHIFT = 4'd4;
 
 // -----------------------------------------------------------------------------
 // Reset values of fields without their own constant above
@@ -201,7 +214,7 @@ localparam integer BVR_FE_CH_VIN      = 8;
 localparam integer BVR_FE_CH_IIN      = 9;
 localparam integer BVR_FE_CODE_W      = 12;
 localparam integer BVR_FAULT_CAUSES   = 7;
-localparam integer BVR_IRQ_W          = 5;
+localparam integer BVR_IRQ_W          = 6;
 localparam integer BVR_ERR_CHANNELS   = 2;
 
 // Field widths not given by the unit widths
@@ -220,6 +233,8 @@ localparam integer BVR_PE_CONTRAST_W   = 24;
 localparam integer BVR_PE_VAR_W        = 46;
 localparam integer BVR_VERDICT_W       = 2;
 localparam integer BVR_PHASE_STATE_W   = 18;
+localparam integer BVR_PE_OFFS_W       = 16;
+localparam integer BVR_PE_D_W          = 24;
 
 // -----------------------------------------------------------------------------
 // Field positions, least significant bit
@@ -243,6 +258,7 @@ localparam integer BVR_IRQ_FAULT1            = 1;
 localparam integer BVR_IRQ_SHOOT             = 2;
 localparam integer BVR_IRQ_OC_CUT            = 3;
 localparam integer BVR_IRQ_REJECT            = 4;
+localparam integer BVR_IRQ_STALLED           = 5;
 
 localparam integer BVR_PWM_MIN_PULSE_LSB     = 0;
 localparam integer BVR_PWM_ERR_ADV_LSB       = 8;
@@ -309,7 +325,11 @@ localparam integer BVR_PE_VAR_INIT_LSB       = 0;
 localparam integer BVR_PE_REJ_LIMIT_LSB      = 0;
 localparam integer BVR_PE_LOAD_DELTA_LSB     = 16;
 localparam integer BVR_OPT_PAIRS_LSB         = 0;
+localparam integer BVR_OPT_PAIRS_MAX_LSB     = 4;
 localparam integer BVR_OPT_TRIM_MAX_LSB      = 8;
+localparam integer BVR_OPT_RERUNS_LSB        = 16;
+localparam integer BVR_PE_PAIR_LIMIT_LSB     = 0;
+localparam integer BVR_PE_OFFS_SHIFT_LSB     = 16;
 localparam integer BVR_PE_LOADC_LIM_LSB      = 0;
 localparam integer BVR_LEARN_SEL_PHASE_LSB   = 0;
 localparam integer BVR_LEARN_SEL_BAND_LSB    = 3;
@@ -321,9 +341,11 @@ localparam integer BVR_LEARN_LH_VALID        = 16;
 localparam integer BVR_LEARN_HL_VALID        = 17;
 localparam integer BVR_OPT_CONVERGED_LSB     = 0;
 localparam integer BVR_OPT_TRIM_SETTLED_LSB  = 2;
+localparam integer BVR_OPT_STALLED_LSB       = 4;
 localparam integer BVR_OPT_GROUP_LSB         = 8;
 localparam integer BVR_OPT_CUR_STEP_LSB      = 16;
 localparam integer BVR_OPT_DECISIONS_LSB     = 0;
+localparam integer BVR_OPT_DROPS_LSB         = 16;
 localparam integer BVR_PE_CONTRAST_LSB       = 0;
 localparam integer BVR_PE_VAR_HI_LSB         = 32;
 localparam integer BVR_PE_VERDICT_LSB        = 0;
@@ -335,13 +357,15 @@ localparam integer BVR_PE_LEAD               = 6;
 localparam integer BVR_PE_PAIR               = 7;
 localparam integer BVR_PE_POOL_N_LSB         = 8;
 localparam integer BVR_PE_GROUPS_LSB         = 16;
+localparam integer BVR_PE_PAIR_FLAG          = 21;
+localparam integer BVR_PE_OFFS_HL_LSB        = 16;
 localparam integer BVR_PHASE_STATE_LSB       = 0;
 
 // -----------------------------------------------------------------------------
 // Writable bits
 // -----------------------------------------------------------------------------
 localparam [31:0] BVR_MASK_CTRL         = 32'h0000_0003;
-localparam [31:0] BVR_MASK_IRQ          = 32'h0000_001F;
+localparam [31:0] BVR_MASK_IRQ          = 32'h0000_003F;
 localparam [31:0] BVR_MASK_FAULT        = 32'h0000_007F;
 localparam [31:0] BVR_MASK_COMMIT       = 32'h0000_0003;
 localparam [31:0] BVR_MASK_CNT_CLEAR    = 32'h0000_0001;
@@ -371,8 +395,9 @@ localparam [31:0] BVR_MASK_PE_CFG       = 32'hFF0F_FF1F;
 localparam [31:0] BVR_MASK_PE_VAR_INIT  = 32'hFFFF_FFFF;
 localparam [31:0] BVR_MASK_PE_LIMITS    = 32'h03FF_FFFF;
 localparam [31:0] BVR_MASK_LEARN_SEL    = 32'h0000_001F;
-localparam [31:0] BVR_MASK_OPT_POOL     = 32'h0000_FF0F;
+localparam [31:0] BVR_MASK_OPT_POOL     = 32'h000F_FFFF;
 localparam [31:0] BVR_MASK_PE_CONTRAST  = 32'h0000_FFFF;
+localparam [31:0] BVR_MASK_PE_PAIR      = 32'h000F_FFFF;
 
 // -----------------------------------------------------------------------------
 // Register reset words
@@ -419,6 +444,7 @@ localparam [31:0] BVR_RESET_PE_VAR_INIT  = BVR_RST_PE_VAR_INIT;
 localparam [31:0] BVR_RESET_PE_LIMITS    = {6'd0, BVR_RST_PE_LOAD_DELTA,
                                             BVR_RST_PE_REJ_LIMIT};
 localparam [31:0] BVR_RESET_LEARN_SEL    = {27'd0, BVR_RST_LEARN_SEL};
-localparam [31:0] BVR_RESET_OPT_POOL     = {16'd0, BVR_RST_OPT_TRIM_MAX, 4'd0,
-                                            BVR_RST_OPT_PAIRS};
+localparam [31:0] BVR_RESET_OPT_POOL     = {12'd0, BVR_RST_OPT_RERUNS, BVR_RST_OPT_TRIM_MAX,
+                                            BVR_RST_OPT_PAIRS_MAX, BVR_RST_OPT_PAIRS};
 localparam [31:0] BVR_RESET_PE_CONTRAST  = {16'd0, BVR_RST_PE_LOADC_LIM};
+localparam [31:0] BVR_RESET_PE_PAIR      = {12'd0, BVR_RST_PE_OFFS_SHIFT, BVR_RST_PE_PAIR_LIMIT};

@@ -22,6 +22,14 @@ module regs_harness #(
   `include "bvr_regmap.vh"
   `include "bvr_coef_reset.vh"
 
+  // Offset coefficients as the estimator shows them after reset, one
+  // 16-bit value per rail and edge type, rail-1 half zero with one rail
+  localparam logic [63:0] OFFS_RESET = (RAILS == 2) ? 64'h0123_0456_0789_0ABC :
+                                                      64'h0000_0000_0789_0ABC;
+
+  // PE_PAIR reset word of the Interface Specification, section 12.3
+  localparam logic [31:0] PE_PAIR_RESET = 32'h0004_03E8;
+
   typedef enum int {
     NONE,
     RO,
@@ -84,9 +92,17 @@ module regs_harness #(
   logic [4:0]            pe_groups = '0;
   logic [28:0]           pe_sum = '0;
   logic [31:0]           pe_contrast = '0;
+  logic                  pe_pair_flag = 1'b0;
+  logic [63:0]           pe_offs = OFFS_RESET;
+  logic [31:0]           pe_pair_c = '0;
+  logic [31:0]           pe_pair_o = '0;
+  logic [45:0]           pe_var_d = 46'h0100_0000;
+  logic [23:0]           pe_d = '0;
   logic [RAILS-1:0]      opt_converged = '0;
   logic [RAILS-1:0]      opt_trim_settled = '0;
+  logic [RAILS-1:0]      opt_stalled = '0;
   logic [15:0]           opt_decisions = '0;
+  logic [15:0]           opt_drops = '0;
   logic [17:0]           opt_learn;
   logic [4:0]            opt_group = '0;
   logic [7:0]            opt_step = 8'd16;
@@ -152,7 +168,11 @@ module regs_harness #(
   wire  [9:0]            pe_load_delta;
   wire  [15:0]           pe_contrast_limit;
   wire  [3:0]            opt_pairs;
+  wire  [3:0]            opt_pairs_max;
   wire  [7:0]            opt_trim_step_max;
+  wire  [3:0]            opt_reruns;
+  wire  [15:0]           pe_pair_limit;
+  wire  [3:0]            pe_offs_shift;
 
   bvr_regs #(
       .RAILS (RAILS)
@@ -204,9 +224,17 @@ module regs_harness #(
       .bvr_pe_groups_i        (pe_groups),
       .bvr_pe_sum_i           (pe_sum),
       .bvr_pe_contrast_i      (pe_contrast),
+      .bvr_pe_pair_flag_i     (pe_pair_flag),
+      .bvr_pe_offs_i          (pe_offs),
+      .bvr_pe_pair_c_i        (pe_pair_c),
+      .bvr_pe_pair_o_i        (pe_pair_o),
+      .bvr_pe_var_d_i         (pe_var_d),
+      .bvr_pe_d_i             (pe_d),
       .bvr_opt_converged_i    (opt_converged),
       .bvr_opt_trim_settled_i (opt_trim_settled),
+      .bvr_opt_stalled_i      (opt_stalled),
       .bvr_opt_decisions_i    (opt_decisions),
+      .bvr_opt_drops_i        (opt_drops),
       .bvr_opt_learn_i        (opt_learn),
       .bvr_opt_group_i        (opt_group),
       .bvr_opt_step_i         (opt_step),
@@ -271,7 +299,11 @@ module regs_harness #(
       .bvr_regs_pe_load_delta_o(pe_load_delta),
       .bvr_regs_pe_contrast_o (pe_contrast_limit),
       .bvr_regs_opt_pairs_o   (opt_pairs),
-      .bvr_regs_opt_trim_step_max_o(opt_trim_step_max)
+      .bvr_regs_opt_pairs_max_o(opt_pairs_max),
+      .bvr_regs_opt_trim_step_max_o(opt_trim_step_max),
+      .bvr_regs_opt_reruns_o  (opt_reruns),
+      .bvr_regs_pe_pair_limit_o(pe_pair_limit),
+      .bvr_regs_pe_offs_shift_o(pe_offs_shift)
   );
 
   // ---------------------------------------------------------------------------
@@ -330,8 +362,8 @@ module regs_harness #(
       12'h004: begin access = RO;  reset = (RAILS == 1) ? 32'h0000_0616 : 32'h0000_2426; end
       12'h008: begin access = RW;  reset = (1 << RAILS) - 1; mask = (1 << RAILS) - 1; end
       12'h00C: begin access = RO; end
-      12'h010: begin access = W1C; mask = (RAILS == 1) ? 32'h1D : 32'h1F; end
-      12'h014: begin access = RW;  mask = (RAILS == 1) ? 32'h1D : 32'h1F; end
+      12'h010: begin access = W1C; mask = (RAILS == 1) ? 32'h3D : 32'h3F; end
+      12'h014: begin access = RW;  mask = (RAILS == 1) ? 32'h3D : 32'h3F; end
       12'h018: begin access = W1C; mask = 32'h7F; end
       12'h01C: if (RAILS == 2) begin access = W1C; mask = 32'h7F; end
       12'h020: begin access = W1S; mask = (1 << RAILS) - 1; end
@@ -359,10 +391,18 @@ module regs_harness #(
       12'h0B0: begin access = RO; end
       12'h0B4: begin access = RO; end
       12'h0B8: begin access = RO; end
-      12'h0BC: begin access = RW;  reset = 32'h0000_1002; mask = 32'h0000_FF0F; end
+      12'h0BC: begin access = RW;  reset = 32'h0004_1082; mask = 32'h000F_FFFF; end
       12'h0C0: begin access = RW;  reset = 32'h0000_0FA0; mask = 32'h0000_FFFF; end
       12'h0C4: begin access = RO; end
       12'h0C8: begin access = RO; end
+      12'h0CC: begin access = RW;  reset = PE_PAIR_RESET; mask = 32'h000F_FFFF; end
+      12'h0D0: begin access = RO;  reset = OFFS_RESET[31:0]; end
+      12'h0D4: if (RAILS == 2) begin access = RO; reset = OFFS_RESET[63:32]; end
+      12'h0D8: begin access = RO; end
+      12'h0DC: begin access = RO; end
+      12'h0E0: begin access = RO;  reset = 32'h0100_0000; end
+      12'h0E4: begin access = RO; end
+      12'h0E8: begin access = RO; end
       12'h330: begin access = RO; end
       default: ;
     endcase
@@ -502,8 +542,8 @@ module regs_harness #(
   logic [31:0] model[logic [11:0]];
 
   // Sharing, estimator and optimizer words with a live copy
-  logic [11:0] opt_words[8] = '{
-      12'h038, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h0BC, 12'h0C0
+  logic [11:0] opt_words[9] = '{
+      12'h038, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h0BC, 12'h0C0, 12'h0CC
   };
 
   int var_loads = 0;
@@ -574,8 +614,11 @@ module regs_harness #(
     w = shadow(12'h090);
     check(pe_rej_limit === w[15:0] && pe_load_delta === w[25:16], {where, ": PE_LIMITS"});
     w = shadow(12'h0BC);
-    check(opt_pairs === w[3:0] && opt_trim_step_max === w[15:8], {where, ": OPT_POOL"});
+    check(opt_pairs === w[3:0] && opt_pairs_max === w[7:4] && opt_trim_step_max === w[15:8] &&
+          opt_reruns === w[19:16], {where, ": OPT_POOL"});
     check(pe_contrast_limit === shadow(12'h0C0) [15:0], {where, ": PE_CONTRAST"});
+    w = shadow(12'h0CC);
+    check(pe_pair_limit === w[15:0] && pe_offs_shift === w[19:16], {where, ": PE_PAIR"});
 
     for (int r = 0; r < RAILS; r++) begin
       logic [11:0] base = at('h100 + 'h40 * r);
@@ -885,7 +928,7 @@ module regs_harness #(
     reg_expect(12'h010, {27'd0, 3'b111, fault_bits});
     check(irq === 1'b0, "interrupt without enable");
     reg_write(12'h014, 32'hFFFF_FFFF);
-    reg_expect(12'h014, (RAILS == 2) ? 32'h1F : 32'h1D);
+    reg_expect(12'h014, (RAILS == 2) ? 32'h3F : 32'h3D);
     @(negedge clk);
     check(irq === 1'b1, "interrupt missing");
 
@@ -917,6 +960,33 @@ module regs_harness #(
     @(negedge clk);
     check(irq === 1'b0, "interrupt after enable cleared");
     reg_write(12'h010, 32'h10);
+
+    // STALLED sets when a rail's bit rises, and not while the bit stays high
+    reg_write(12'h014, 32'h20);
+    @(negedge clk);
+    opt_stalled[RAILS-1] = 1'b1;
+    @(negedge clk);
+    check(irq === 1'b1, "interrupt missing in the cycle after STALLED rose");
+    reg_expect(12'h010, 32'h20);
+    reg_write(12'h010, 32'h20);
+    repeat (4) @(negedge clk);
+    reg_expect(12'h010, 32'h0);
+    check(irq === 1'b0, "interrupt held while STALLED stays high after the clear");
+    opt_stalled[0] = 1'b1;
+    repeat (2) @(negedge clk);
+    reg_expect(12'h010, (RAILS == 2) ? 32'h20 : 32'h0);
+    reg_write(12'h010, 32'h20);
+    opt_stalled = '0;
+    repeat (2) @(negedge clk);
+    reg_expect(12'h010, 32'h0);
+    opt_stalled[0] = 1'b1;
+    @(negedge clk);
+    opt_stalled[0] = 1'b0;
+    reg_expect(12'h010, 32'h20);
+    reg_write(12'h010, 32'h20);
+    reg_write(12'h014, 32'h0);
+    @(negedge clk);
+    check(irq === 1'b0, "interrupt after STALLED cleared");
 
     // Fault causes read through, a write pulses the clear in its access cycle
     seq_fault = {RAILS{8'hFF}};
@@ -1107,6 +1177,13 @@ module regs_harness #(
       opt_converged = RAILS'($urandom);
       opt_trim_settled = RAILS'($urandom);
       opt_decisions = 16'($urandom);
+      opt_drops     = 16'($urandom);
+      opt_stalled   = RAILS'($urandom);
+      pe_offs       = {$urandom, $urandom};
+      pe_pair_c     = $urandom;
+      pe_pair_o     = $urandom;
+      pe_var_d      = 46'({$urandom, $urandom});
+      pe_d          = 24'($urandom);
       opt_group     = 5'($urandom);
       opt_step      = 8'($urandom);
       dpwm_state    = 18'($urandom);
@@ -1133,9 +1210,16 @@ module regs_harness #(
       end
       reg_expect(12'h330, {16'd0, oc_cnt});
 
-      reg_expect(12'h09C, {8'd0, opt_step, 3'd0, opt_group, 4'd0, 2'(opt_trim_settled),
+      reg_expect(12'h09C, {8'd0, opt_step, 3'd0, opt_group, 2'd0, 2'(opt_stalled), 2'(opt_trim_settled),
                            2'(opt_converged)});
-      reg_expect(12'h0A0, {16'd0, opt_decisions});
+      reg_expect(12'h0A0, {opt_drops, opt_decisions});
+      reg_expect(12'h0D0, pe_offs[31:0]);
+      if (RAILS == 2) reg_expect(12'h0D4, pe_offs[63:32]);
+      reg_expect(12'h0D8, pe_pair_c);
+      reg_expect(12'h0DC, pe_pair_o);
+      reg_expect(12'h0E0, pe_var_d[31:0]);
+      reg_expect(12'h0E4, {18'd0, pe_var_d[45:32]});
+      reg_expect(12'h0E8, {{8{pe_d[23]}}, pe_d});
       reg_expect(12'h0A4, {{8{pe_dp[23]}}, pe_dp});
       reg_expect(12'h0A8, {{8{pe_z[23]}}, pe_z});
       reg_expect(12'h0AC, pe_var[31:0]);
@@ -1149,18 +1233,21 @@ module regs_harness #(
         logic [1:0] verdict = 2'($urandom_range(2));
         logic flagged = 1'($urandom);
         logic pair = 1'($urandom);
+        logic pair_flagged = 1'($urandom);
         @(negedge clk);
         pe_verdict     = verdict;
         pe_group_flag  = flagged;
         pe_pair_done   = pair;
+        pe_pair_flag   = pair_flagged;
         pe_verdict_vld = 1'b1;
         @(negedge clk);
         pe_verdict_vld = 1'b0;
         pe_verdict     = ~verdict;
         pe_group_flag  = ~flagged;
         pe_pair_done   = ~pair;
-        reg_expect(12'h0B4, {11'd0, pe_groups, 3'd0, pe_pool_n, pair, pe_lead, pe_order,
-                             pe_flag, pe_busy, flagged, verdict});
+        pe_pair_flag   = ~pair_flagged;
+        reg_expect(12'h0B4, {10'd0, pair_flagged, pe_groups, 3'd0, pe_pool_n, pair, pe_lead,
+                             pe_order, pe_flag, pe_busy, flagged, verdict});
       end
     end
   endtask

@@ -86,6 +86,14 @@
     rtl_view["BVR_REG_PE_CONTRAST"]   = 32'(BVR_REG_PE_CONTRAST);
     rtl_view["BVR_REG_PE_SUM"]        = 32'(BVR_REG_PE_SUM);
     rtl_view["BVR_REG_PE_LOADC"]      = 32'(BVR_REG_PE_LOADC);
+    rtl_view["BVR_REG_PE_PAIR"]       = 32'(BVR_REG_PE_PAIR);
+    rtl_view["BVR_REG_PE_OFFS0"]      = 32'(BVR_REG_PE_OFFS0);
+    rtl_view["BVR_REG_PE_OFFS1"]      = 32'(BVR_REG_PE_OFFS1);
+    rtl_view["BVR_REG_PE_PAIRC"]      = 32'(BVR_REG_PE_PAIRC);
+    rtl_view["BVR_REG_PE_PAIRO"]      = 32'(BVR_REG_PE_PAIRO);
+    rtl_view["BVR_REG_PE_VARD_LO"]    = 32'(BVR_REG_PE_VARD_LO);
+    rtl_view["BVR_REG_PE_VARD_HI"]    = 32'(BVR_REG_PE_VARD_HI);
+    rtl_view["BVR_REG_PE_D"]          = 32'(BVR_REG_PE_D);
 
     // Rail, phase and counter addresses
     rtl_view["BVR_REG_RAIL_BASE"]      = 32'(BVR_REG_RAIL_BASE);
@@ -142,6 +150,7 @@
     rtl_view["BVR_IRQ_SHOOT"]        = bit_at(BVR_IRQ_SHOOT);
     rtl_view["BVR_IRQ_OC_CUT"]       = bit_at(BVR_IRQ_OC_CUT);
     rtl_view["BVR_IRQ_REJECT"]       = bit_at(BVR_IRQ_REJECT);
+    rtl_view["BVR_IRQ_STALLED"]      = bit_at(BVR_IRQ_STALLED);
     rtl_view["BVR_IRQ_ALL"]          = BVR_MASK_IRQ;
     rtl_view["BVR_FAULT_OC"]         = bit_at(BVR_FLT_OC);
     rtl_view["BVR_FAULT_OV"]         = bit_at(BVR_FLT_OV);
@@ -216,8 +225,14 @@
     view_field("BVR_PE_REJ_LIMIT", BVR_PE_REJ_LIMIT_LSB, BVR_PE_REJ_LIMIT_W);
     view_field("BVR_PE_LOAD_DELTA", BVR_PE_LOAD_DELTA_LSB, BVR_PE_LOAD_DELTA_W);
     view_field("BVR_OPT_PAIRS", BVR_OPT_PAIRS_LSB, BVR_NIBBLE_FIELD_W);
+    view_field("BVR_OPT_PAIRS_MAX", BVR_OPT_PAIRS_MAX_LSB, BVR_NIBBLE_FIELD_W);
     view_field("BVR_OPT_TRIM_MAX_STEP", BVR_OPT_TRIM_MAX_LSB, BVR_DT_W);
+    view_field("BVR_OPT_RERUNS", BVR_OPT_RERUNS_LSB, BVR_NIBBLE_FIELD_W);
     view_field("BVR_PE_CONTRAST_LIMIT", BVR_PE_LOADC_LIM_LSB, BVR_PE_LOADC_LIM_W);
+    view_field("BVR_PE_PAIR_LIMIT", BVR_PE_PAIR_LIMIT_LSB, BVR_PE_LOADC_LIM_W);
+    view_field("BVR_PE_OFFS_SHIFT", BVR_PE_OFFS_SHIFT_LSB, BVR_NIBBLE_FIELD_W);
+    view_field("BVR_PE_OFFS_LH", 0, BVR_PE_OFFS_W);
+    view_field("BVR_PE_OFFS_HL", BVR_PE_OFFS_HL_LSB, BVR_PE_OFFS_W);
     view_field("BVR_LEARN_SEL_PHASE", BVR_LEARN_SEL_PHASE_LSB, $clog2(BVR_PHASES));
     view_field("BVR_LEARN_SEL_BAND", BVR_LEARN_SEL_BAND_LSB, $clog2(BVR_BANDS));
     view_field("BVR_LEARN_LH", BVR_LEARN_LH_LSB, BVR_DT_W);
@@ -227,6 +242,7 @@
     view_field("BVR_OPT_GROUP", BVR_OPT_GROUP_LSB, BVR_OPT_GROUP_W);
     view_field("BVR_OPT_STEP", BVR_OPT_CUR_STEP_LSB, BVR_DT_W);
     view_field("BVR_OPT_DECISIONS", BVR_OPT_DECISIONS_LSB, BVR_CNT16_W);
+    view_field("BVR_OPT_DROPS", BVR_OPT_DROPS_LSB, BVR_CNT16_W);
 
     // PE_VAR_HI holds V from bit 32 up, placed at bit 0 of the register
     view_field("BVR_PE_VAR_HI", 0, BVR_PE_VAR_W - BVR_PE_VAR_HI_LSB);
@@ -242,6 +258,7 @@
     rtl_view["BVR_PE_PAIR_DONE"]      = bit_at(BVR_PE_PAIR);
     view_field("BVR_PE_POOL_N", BVR_PE_POOL_N_LSB, BVR_PE_POOL_W);
     view_field("BVR_PE_GROUPS", BVR_PE_GROUPS_LSB, BVR_PE_POOL_W);
+    rtl_view["BVR_PE_PAIR_FLAGGED"]   = bit_at(BVR_PE_PAIR_FLAG);
 
     // Gate states
     rtl_view["BVR_PH_OFF"]     = 32'(BVR_PH_OFF);
@@ -298,6 +315,7 @@
     rtl_view["BVR_LEARN_SEL_RESET"]     = BVR_RESET_LEARN_SEL;
     rtl_view["BVR_OPT_POOL_RESET"]      = BVR_RESET_OPT_POOL;
     rtl_view["BVR_PE_CONTRAST_RESET"]   = BVR_RESET_PE_CONTRAST;
+    rtl_view["BVR_PE_PAIR_RESET"]       = BVR_RESET_PE_PAIR;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -61,6 +61,14 @@ static const struct {
     CONSTANT(BVR_REG_PE_CONTRAST),
     CONSTANT(BVR_REG_PE_SUM),
     CONSTANT(BVR_REG_PE_LOADC),
+    CONSTANT(BVR_REG_PE_PAIR),
+    CONSTANT(BVR_REG_PE_OFFS0),
+    CONSTANT(BVR_REG_PE_OFFS1),
+    CONSTANT(BVR_REG_PE_PAIRC),
+    CONSTANT(BVR_REG_PE_PAIRO),
+    CONSTANT(BVR_REG_PE_VARD_LO),
+    CONSTANT(BVR_REG_PE_VARD_HI),
+    CONSTANT(BVR_REG_PE_D),
     CONSTANT(BVR_REG_RAIL_BASE),
     CONSTANT(BVR_REG_RAIL_STRIDE),
     CONSTANT(BVR_RREG_VSET),
@@ -112,6 +120,7 @@ static const struct {
     CONSTANT(BVR_IRQ_SHOOT),
     CONSTANT(BVR_IRQ_OC_CUT),
     CONSTANT(BVR_IRQ_REJECT),
+    CONSTANT(BVR_IRQ_STALLED),
     CONSTANT(BVR_IRQ_ALL),
     CONSTANT(BVR_FAULT_OC),
     CONSTANT(BVR_FAULT_OV),
@@ -227,8 +236,12 @@ static const struct {
     CONSTANT(BVR_OPT_SETTLE_MASK),
     CONSTANT(BVR_OPT_PAIRS_SHIFT),
     CONSTANT(BVR_OPT_PAIRS_MASK),
+    CONSTANT(BVR_OPT_PAIRS_MAX_SHIFT),
+    CONSTANT(BVR_OPT_PAIRS_MAX_MASK),
     CONSTANT(BVR_OPT_TRIM_MAX_STEP_SHIFT),
     CONSTANT(BVR_OPT_TRIM_MAX_STEP_MASK),
+    CONSTANT(BVR_OPT_RERUNS_SHIFT),
+    CONSTANT(BVR_OPT_RERUNS_MASK),
     CONSTANT(BVR_PE_WIN_SHIFT),
     CONSTANT(BVR_PE_WIN_MASK),
     CONSTANT(BVR_PE_SETTLE_SHIFT),
@@ -243,6 +256,14 @@ static const struct {
     CONSTANT(BVR_PE_LOAD_DELTA_MASK),
     CONSTANT(BVR_PE_CONTRAST_LIMIT_SHIFT),
     CONSTANT(BVR_PE_CONTRAST_LIMIT_MASK),
+    CONSTANT(BVR_PE_PAIR_LIMIT_SHIFT),
+    CONSTANT(BVR_PE_PAIR_LIMIT_MASK),
+    CONSTANT(BVR_PE_OFFS_SHIFT_SHIFT),
+    CONSTANT(BVR_PE_OFFS_SHIFT_MASK),
+    CONSTANT(BVR_PE_OFFS_LH_SHIFT),
+    CONSTANT(BVR_PE_OFFS_LH_MASK),
+    CONSTANT(BVR_PE_OFFS_HL_SHIFT),
+    CONSTANT(BVR_PE_OFFS_HL_MASK),
     CONSTANT(BVR_LEARN_SEL_PHASE_SHIFT),
     CONSTANT(BVR_LEARN_SEL_PHASE_MASK),
     CONSTANT(BVR_LEARN_SEL_BAND_SHIFT),
@@ -259,6 +280,8 @@ static const struct {
     CONSTANT(BVR_OPT_STEP_MASK),
     CONSTANT(BVR_OPT_DECISIONS_SHIFT),
     CONSTANT(BVR_OPT_DECISIONS_MASK),
+    CONSTANT(BVR_OPT_DROPS_SHIFT),
+    CONSTANT(BVR_OPT_DROPS_MASK),
     CONSTANT(BVR_PE_VAR_HI_SHIFT),
     CONSTANT(BVR_PE_VAR_HI_MASK),
     CONSTANT(BVR_PE_VERDICT_SHIFT),
@@ -276,6 +299,7 @@ static const struct {
     CONSTANT(BVR_PE_POOL_N_MASK),
     CONSTANT(BVR_PE_GROUPS_SHIFT),
     CONSTANT(BVR_PE_GROUPS_MASK),
+    CONSTANT(BVR_PE_PAIR_FLAGGED),
     CONSTANT(BVR_PH_OFF),
     CONSTANT(BVR_PH_LS_ON),
     CONSTANT(BVR_PH_DEAD_LH),
@@ -328,6 +352,7 @@ static const struct {
     CONSTANT(BVR_LEARN_SEL_RESET),
     CONSTANT(BVR_OPT_POOL_RESET),
     CONSTANT(BVR_PE_CONTRAST_RESET),
+    CONSTANT(BVR_PE_PAIR_RESET),
 };
 
 #define HEADER_CONSTANTS ((int)(sizeof header_constants / sizeof header_constants[0]))
@@ -445,7 +470,7 @@ static uint32_t rail_mask(int rails) { return (1u << (uint32_t)rails) - 1u; }
  * Program
  * ----------------------------------------------------------------------------- */
 int bvr_sw_build(int rails) {
-  uint32_t irq_enable = BVR_IRQ_FAULT0 | BVR_IRQ_SHOOT | BVR_IRQ_OC_CUT;
+  uint32_t irq_enable = BVR_IRQ_FAULT0 | BVR_IRQ_SHOOT | BVR_IRQ_OC_CUT | BVR_IRQ_STALLED;
 
   program = programs[rails == 2 ? 1 : 0];
   program_length = 0;
@@ -486,6 +511,10 @@ int bvr_sw_build(int rails) {
   reg_expect(BVR_REG_LEARN_SEL, BVR_LEARN_SEL_RESET, "LEARN_SEL reset");
   reg_expect(BVR_REG_OPT_POOL, BVR_OPT_POOL_RESET, "OPT_POOL reset");
   reg_expect(BVR_REG_PE_CONTRAST, BVR_PE_CONTRAST_RESET, "PE_CONTRAST reset");
+  reg_expect(BVR_REG_PE_PAIR, BVR_PE_PAIR_RESET, "PE_PAIR reset");
+  reg_expect_field(BVR_REG_IRQ_STATUS, 0, BVR_IRQ_STALLED, "STALLED clear after reset");
+  reg_expect_field(BVR_REG_OPT_STATUS, 0, BVR_OPT_STALLED(0) | BVR_OPT_STALLED(1), "no rail stalled");
+  reg_expect_field(BVR_REG_OPT_DECISIONS, 0, BVR_OPT_DROPS_MASK, "no decision dropped");
   for (int rail = 0; rail < rails; rail++) {
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_VSET), BVR_VSET_RESET, "VSET reset");
     reg_expect(BVR_REG_RAIL(rail, BVR_RREG_SHED), BVR_SHED_RESET, "SHED reset");
@@ -510,7 +539,9 @@ int bvr_sw_build(int rails) {
   /* Errors: read-only, and rail 1 in the six-phase build */
   add(OP_ERROR_WRITE, BVR_REG_ID, 0xFFFFFFFFu, 0, 0, "write to ID");
   add(OP_ERROR_WRITE, BVR_REG_DT_LIVE(2), 0, 0, 0, "write to DT_LIVE");
+  add(OP_ERROR_WRITE, BVR_REG_PE_OFFS0, 0, 0, 0, "write to PE_OFFS0");
   if (rails == 1) {
+    add(OP_ERROR_READ, BVR_REG_PE_OFFS(1), 0, 0, 0, "PE_OFFS1 in the six-phase build");
     add(OP_ERROR_READ, BVR_REG_FAULT(1), 0, 0, 0, "FAULT1 in the six-phase build");
     add(OP_ERROR_READ, BVR_REG_RAIL(1, BVR_RREG_VSET), 0, 0, 0, "rail-1 VSET in the six-phase build");
     add(OP_ERROR_READ, BVR_REG_FE_RANGE(BVR_REJ_CH_ERR(1)), 0, 0, 0,
@@ -566,8 +597,11 @@ int bvr_sw_build(int rails) {
   reg_write(BVR_REG_PE_CFG, BVR_FIELD_SET(BVR_PE_WIN, 7u) | BVR_FIELD_SET(BVR_PE_SETTLE, 8u) |
                                 BVR_FIELD_SET(BVR_PE_VAR_SHIFT, 4u) | BVR_FIELD_SET(BVR_PE_K, 0x30u));
   reg_write(BVR_REG_OPT_POOL,
-            BVR_FIELD_SET(BVR_OPT_PAIRS, 3u) | BVR_FIELD_SET(BVR_OPT_TRIM_MAX_STEP, 8u));
+            BVR_FIELD_SET(BVR_OPT_PAIRS, 3u) | BVR_FIELD_SET(BVR_OPT_PAIRS_MAX, 6u) |
+                BVR_FIELD_SET(BVR_OPT_TRIM_MAX_STEP, 8u) | BVR_FIELD_SET(BVR_OPT_RERUNS, 5u));
   reg_write(BVR_REG_PE_CONTRAST, BVR_FIELD_SET(BVR_PE_CONTRAST_LIMIT, 750u));
+  reg_write(BVR_REG_PE_PAIR,
+            BVR_FIELD_SET(BVR_PE_PAIR_LIMIT, 420u) | BVR_FIELD_SET(BVR_PE_OFFS_SHIFT, 6u));
 
   /* Enable every rail, then wait for the boundary */
   reg_write(BVR_REG_CTRL, BVR_FIELD_SET(BVR_CTRL_RAIL_EN, rail_mask(rails)));
@@ -592,7 +626,13 @@ int bvr_sw_build(int rails) {
   reg_expect_field(BVR_REG_OPT_POOL, BVR_FIELD_SET(BVR_OPT_TRIM_MAX_STEP, 8u),
                    BVR_OPT_TRIM_MAX_STEP_MASK, "TRIM_MAX_STEP");
   reg_expect_field(BVR_REG_OPT_POOL, BVR_FIELD_SET(BVR_OPT_PAIRS, 3u), BVR_OPT_PAIRS_MASK, "PAIRS");
+  reg_expect_field(BVR_REG_OPT_POOL, BVR_FIELD_SET(BVR_OPT_PAIRS_MAX, 6u), BVR_OPT_PAIRS_MAX_MASK,
+                   "PAIRS_MAX");
+  reg_expect_field(BVR_REG_OPT_POOL, BVR_FIELD_SET(BVR_OPT_RERUNS, 5u), BVR_OPT_RERUNS_MASK, "RERUNS");
   reg_expect(BVR_REG_PE_CONTRAST, 750u, "PE_CONTRAST");
+  reg_expect_field(BVR_REG_PE_PAIR, 420u, BVR_PE_PAIR_LIMIT_MASK, "PAIR_LIMIT");
+  reg_expect_field(BVR_REG_PE_PAIR, BVR_FIELD_SET(BVR_PE_OFFS_SHIFT, 6u), BVR_PE_OFFS_SHIFT_MASK,
+                   "OFFS_SHIFT");
   reg_expect_field(BVR_REG_PE_STATUS, 0, BVR_PE_POOL_N_MASK | BVR_PE_GROUPS_MASK | BVR_PE_LEAD_IN,
                    "no pooled group");
   reg_expect(BVR_REG_PE_SUM, 0, "PE_SUM");
