@@ -1005,24 +1005,30 @@ registers, ``COMMIT`` and ``CNT_CLEAR`` act at once. A read returns a status
 or counter value as it stood in its setup cycle, except ``LEARN`` (below).
 
 The interrupt output comes from a flop and is high in the cycle after the event
-that sets an enabled ``IRQ_STATUS`` bit.
+that sets an enabled ``IRQ_STATUS`` bit. ``IRQ_STATUS.STALLED`` sets in the
+cycle a ``STALLED`` bit of ``OPT_STATUS`` rises, on either rail. A bit that
+stays set does not set it again after a clear.
 
-``CNT_CLEAR`` clears ``REJ_CNT``, ``OC_CNT`` and ``SHOOT_CNT``. ``OPT_DECISIONS``
-counts from reset and saturates, and ``CNT_CLEAR`` leaves it unchanged. Every
-counter saturates at 65,535.
+``CNT_CLEAR`` clears ``REJ_CNT``, ``OC_CNT`` and ``SHOOT_CNT``. Both fields of
+``OPT_DECISIONS`` (decisions and dropped decisions) count from reset and
+saturate, and ``CNT_CLEAR`` leaves them unchanged. Every counter saturates at
+65,535.
 
 ``LEARN`` follows a ``LEARN_SEL`` write without a wait state, so a read right
 after the write returns the newly selected entry. ``PE_STATUS`` latches the
 verdict, the group flag and the pair mark at every group result, so its
-verdict reads 0 after a group that completed no pair. It shows busy, the
+verdict reads 0 after a group that completed no pair, and its pair flag is set
+only after a result whose pair test flagged the pair. It shows busy, the
 current window flag, the lead-in, the order of the group running or last run,
 ``n`` and the group count of the decision live. The group count counts the
 starts accepted since, and including, the last start marked first, reruns
-included, and saturates at 31. ``PE_SUM`` and ``PE_LOADC`` change at group
-results only. ``PE_VAR_LO`` and ``PE_VAR_HI`` are plain views of a
-value that changes once per group, so software reads HI, LO and HI again and
-retries when HI moved. A write to ``PE_VAR_INIT`` reloads ``V`` in the first
-cycle after the boundary at which it goes live.
+included, and saturates at 31. ``PE_SUM``, ``PE_LOADC``, ``PE_PAIRC``,
+``PE_PAIRO``, ``PE_D`` and the offset coefficients of ``PE_OFFS0`` and
+``PE_OFFS1`` change at group results only. ``PE_VAR_LO`` and ``PE_VAR_HI``, and
+likewise ``PE_VARD_LO`` and ``PE_VARD_HI``, are plain views of a 46-bit value
+that changes at most once per group, so software reads HI, LO and HI again and
+retries when HI moved. A write to ``PE_VAR_INIT`` reloads ``V`` and ``V_D`` in
+the first cycle after the boundary at which it goes live.
 
 12.2 Requests meeting on one register
 -------------------------------------
@@ -1035,9 +1041,12 @@ Meeting                           Outcome
 ================================  ============================================================
 ``IRQ_STATUS`` clear and set      A write of one and a new event of the same bit in one cycle
                                   leave the bit set.
+``STALLED`` held and a clear      A clear of ``IRQ_STATUS.STALLED`` while a rail stays stalled
+                                  leaves the bit clear until a ``STALLED`` bit rises again.
 ``FAULTr`` clear and set          As for ``IRQ_STATUS``, the set wins.
 ``CNT_CLEAR`` and a count         A clear and a counted event in one cycle leave the counter
-                                  at 1.
+                                  at 1. ``OPT_DECISIONS`` is never cleared, so a decision or
+                                  a drop in that cycle is counted.
 Two shadow writes                 The later of two writes in one period goes live.
 Write in the boundary cycle       The write goes live at the following boundary, and
                                   ``UPDATE_PENDING`` stays set until then.
@@ -1060,10 +1069,11 @@ Store loads at one boundary       ``DT_CMD`` and ``FLOOR`` writes meeting an opt
                                   cycle ran with plus ``BACKOFF`` (section 9). The live value
                                   is clamped to the written floor, backed off by ``BACKOFF``
                                   and clamped to the new floor.
-``PE_VAR_INIT`` and ``V``         The two never fall in one cycle. The reload acts in the first
-                                  cycle after a boundary, and a clean group updates ``V`` 72
-                                  cycles after the boundary that ends W4. A reload that goes
-                                  live at that boundary is the old ``V`` of the update.
+``PE_VAR_INIT``, ``V`` and        The two never fall in one cycle. The reload acts in the first
+``V_D``                           cycle after a boundary, and a clean group updates ``V``, and
+                                  a clean pair ``V_D``, at its group result (section 14). A
+                                  reload that goes live at the boundary that ends W4 is the
+                                  old value of the update.
 ``DT_CMD`` or ``FLOOR`` and a     A write loaded at a boundary while a decision runs drops the
 decision                          decision when its phase has an edge in the group, and the
                                   write wins over the restore of A at that boundary (section
@@ -1071,12 +1081,19 @@ decision                          decision when its phase has an edge in the gro
                                   which is run again.
 ``OPT_EN`` and a group result     ``OPT_EN`` cleared at the boundary that ends W4 aborts the
                                   group in the next cycle, and no result follows.
-``OPT_POOL`` and a decision       ``PAIRS`` is read when a pair completes, so a value lowered
-                                  below the pairs already run ends the decision at its next
-                                  pair. ``TRIM_MAX_STEP`` is read when a decision ends and at
-                                  the first step of a trim group.
+``OPT_POOL`` and a decision       ``PAIRS`` and ``PAIRS_MAX`` are read in the result cycle
+                                  that completes a pair, so a value lowered below the pairs
+                                  already run ends the decision at its next pair. ``RERUNS``
+                                  is read in each flagged result cycle, so a value lowered to
+                                  the reruns already run drops the decision at its next flag.
+                                  ``TRIM_MAX_STEP`` is read when a decision ends and at the
+                                  first step of a trim group.
 ``PE_CONTRAST`` and a group       A value that goes live at or before the boundary that ends W4
                                   applies to that group.
+``PE_PAIR`` and a pair            ``PAIR_LIMIT`` and ``OFFS_SHIFT`` are read in the result
+                                  cycle of the pair's order-1 group, so a value that goes live
+                                  at or before the boundary that ends its W4 applies to the
+                                  pair test and the learning step of that pair.
 Start marked first and ``S``      The accept clears ``S`` and ``n`` in the cycle after it, so a
                                   ``PE_SUM`` read with that cycle as setup cycle returns 0.
 ================================  ============================================================
@@ -1086,9 +1103,9 @@ Start marked first and ``S``      The accept clears ``S`` and ``n`` in the cycle
 
 The registers are listed below. Rail registers sit at ``0x100 + 0x40 r`` plus the
 offset given. Phase registers sit at their base plus ``4 p``. In the six-phase
-build every rail-1 register (``FAULT1``, the rail-1 block, the rail-1 table
-entries and the ``FE_RANGE``, ``FE_CHAN`` and ``REJ_CNT`` registers of channel
-1) is unmapped, and rail-1 bits of shared
+build every rail-1 register (``FAULT1``, ``PE_OFFS1``, the rail-1 block, the
+rail-1 table entries and the ``FE_RANGE``, ``FE_CHAN`` and ``REJ_CNT`` registers
+of channel 1) is unmapped, and rail-1 bits of shared
 registers read 0. The C register header ``sw/bvr_regs.h`` gives the same map,
 fields and reset values for software.
 
@@ -1104,7 +1121,7 @@ Address     Name              Access  Reset        Fields
                                                    [16] UPDATE_PENDING, [17] commit pending 0,
                                                    [18] commit pending 1
 0x010       IRQ_STATUS        W1C     0            [0] FAULT0, [1] FAULT1, [2] SHOOT, [3] OC_CUT,
-                                                   [4] REJECT
+                                                   [4] REJECT, [5] STALLED
 0x014       IRQ_ENABLE        RW      0            Same bits as IRQ_STATUS
 0x018       FAULT0            W1C     0            Rail 0 causes: [0] OC, [1] OV, [2] UV,
                                                    [3] STAGE, [4] ERR_STALE, [5] ERR_FROZEN,
@@ -1134,8 +1151,10 @@ Address     Name              Access  Reset        Fields
 0x094       LEARN_SEL         RW      0            [4:0] {band, phase} select for LEARN
 0x098       LEARN             RO      0x0000CDCD   [7:0] LH, [15:8] HL, [16] LH valid, [17] HL valid
 0x09C       OPT_STATUS        RO      0            [1:0] CONVERGED per rail, [3:2] TRIM_SETTLED
-                                                   per rail, [12:8] group, [23:16] step
-0x0A0       OPT_DECISIONS     RO      0            [15:0] decisions taken
+                                                   per rail, [5:4] STALLED per rail,
+                                                   [12:8] group, [23:16] step
+0x0A0       OPT_DECISIONS     RO      0            [15:0] decisions taken, [31:16] DROPS,
+                                                   decisions dropped at the rerun limit
 0x0A4       PE_DP             RO      0            dP of the last group, signed
 0x0A8       PE_Z              RO      0            Z of the last group, signed
 0x0AC       PE_VAR_LO         RO      VAR_INIT     V bits 31:0
@@ -1144,13 +1163,26 @@ Address     Name              Access  Reset        Fields
                                                    [2] last group flagged, [3] busy,
                                                    [4] current window flagged, [5] ORDER,
                                                    [6] LEAD, [7] last group completed a pair,
-                                                   [12:8] POOL_N (n), [20:16] GROUPS
+                                                   [12:8] POOL_N (n), [20:16] GROUPS,
+                                                   [21] last result was a flagged pair
 0x0B8       PHASE_STATE       RO      0            [17:0] gate state, 3 bits per phase
-0x0BC       OPT_POOL          RW      0x00001002   [3:0] PAIRS, [15:8] TRIM_MAX_STEP ticks
+0x0BC       OPT_POOL          RW      0x00041082   [3:0] PAIRS, [7:4] PAIRS_MAX,
+                                                   [15:8] TRIM_MAX_STEP ticks, [19:16] RERUNS
 0x0C0       PE_CONTRAST       RW      0x00000FA0   [15:0] LIMIT, load contrast in 0.1 mW
 0x0C4       PE_SUM            RO      0            Pooled sum S, signed, 29 bits sign-extended
 0x0C8       PE_LOADC          RO      0            Load contrast C of the last group, signed,
                                                    saturated to 32 bits
+0x0CC       PE_PAIR           RW      0x000403E8   [15:0] PAIR_LIMIT, pair load limit in
+                                                   0.1 mW, [19:16] OFFS_SHIFT
+0x0D0       PE_OFFS0          RO      offsets      Rail 0 offset coefficients, signed, 8
+                                                   fractional bits: [15:0] LH, [31:16] HL
+0x0D4       PE_OFFS1          RO      offsets      Rail 1, as PE_OFFS0
+0x0D8       PE_PAIRC          RO      0            C1 + C2 of the last completed pair, signed
+0x0DC       PE_PAIRO          RO      0            O of the last completed pair, signed
+0x0E0       PE_VARD_LO        RO      VAR_INIT     V_D bits 31:0
+0x0E4       PE_VARD_HI        RO      0            [13:0] V_D bits 45:32
+0x0E8       PE_D              RO      0            D of the last clean pair, signed, 24 bits
+                                                   sign-extended
 +0x00       VSET              RW      0x00010320   [9:0] TARGET mV, [23:16] SLEW periods per mV
 +0x04       SHED              RW      0x400000     [2:0] FORCE_N, [8] AUTO, [23:16] DWELL periods
 +0x08       SHED_THR          RW      0x00640096   [9:0] ADD_THR, [25:16] SHED_THR (100 mA)
@@ -1182,6 +1214,9 @@ Address     Name              Access  Reset        Fields
 0x330       OC_CNT            RO      0            [15:0] cycle-by-cycle cuts
 0x334 + 4p  SHOOT_CNT         RO      0            [15:0] shoot-through events of phase p
 ==========  ================  ======  ===========  ==============================================
+
+``PE_OFFS0`` and ``PE_OFFS1`` read the reset coefficients of section 10.6
+after reset.
 
 The coefficient registers of each rail reset to the bank of section 6.3 for
 the rail's full phase count, with the words listed below.
@@ -1273,4 +1308,25 @@ bvr_pe_sum                 29        Pooled sum ``S``
 bvr_pe_pool_n              5         Clean groups ``n`` in ``S``
 bvr_pe_contrast            32        Load contrast ``C`` of the last group
 bvr_pe_var                 46        Running variance ``V``
+bvr_opt_group_rail         1         With a start, the group's rail (0 in the
+                                     six-phase build)
+bvr_opt_group_type         1         With a start, the group's edge type,
+                                     0 LH, 1 HL
+bvr_opt_group_delta        12        With a start, sum over the group's edges
+                                     of B - A in ticks, signed
+bvr_pe_pair_flag           1         With the result, the pair test flagged
+                                     the pair
+bvr_pe_offs                64        Offset coefficients {rail 1 HL, rail 1
+                                     LH, rail 0 HL, rail 0 LH}
+bvr_pe_pair_c              32        ``C1 + C2`` of the last completed pair
+bvr_pe_pair_o              32        ``O`` of the last completed pair
+bvr_pe_var_d               46        Running pair variance ``V_D``
+bvr_pe_d                   24        ``D`` of the last clean pair, signed
+bvr_opt_stalled            R         ``STALLED`` per rail
+bvr_opt_drops              16        Decisions dropped at the rerun limit
+bvr_regs_opt_pairs         4         Live ``PAIRS``
+bvr_regs_opt_pairs_max     4         Live ``PAIRS_MAX``
+bvr_regs_opt_reruns        4         Live ``RERUNS``
+bvr_regs_pe_pair_limit     16        Live ``PAIR_LIMIT``
+bvr_regs_pe_offs_shift     4         Live ``OFFS_SHIFT``
 =========================  ========  ==========================================
