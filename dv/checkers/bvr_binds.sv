@@ -326,10 +326,10 @@ bind bvr_dtopt_edge bvr_cover_edge_chk u_cover_edge_chk (
 bind bvr_regs_status bvr_cover_regs_chk u_cover_regs_chk (
     .clk             (clk),
     .rst_n           (rst_n),
-    .irq_set         (irq_set),
-    .irq_clear       (irq_clear),
-    .irq_status_q    (irq_status_q),
-    .irq_enable_write(irq_enable_write),
+    .irq_set         (irq_set[4:0]),
+    .irq_clear       (irq_clear[4:0]),
+    .irq_status_q    (irq_status_q[4:0]),
+    .irq_enable_write(irq_enable_write[4:0]),
     .pwdata          (pwdata_i[4:0]),
     .commit_on_pending(|(commit_set & commit_pend_q & ~commit_arm)),
     .commit_on_armed  (|(commit_set & (commit_arm | commit_armed_q)))

@@ -643,6 +643,7 @@ module tb_top;
   `BVR_REGS_TESTS
   `BVR_RACE_TESTS
   `BVR_COVER_TESTS
+`include "tests_cover_regs.svh"
 `endif
 
 endmodule
