@@ -222,15 +222,26 @@ module bvr_top #(
   wire [4:0]                   bvr_pe_pool_n;
   wire [4:0]                   bvr_pe_groups;
   wire [31:0]                  bvr_pe_contrast;
+  wire                         bvr_pe_pair_flag;
+  wire [63:0]                  bvr_pe_offs;
+  wire [31:0]                  bvr_pe_pair_c;
+  wire [31:0]                  bvr_pe_pair_o;
+  wire [45:0]                  bvr_pe_var_d;
+  wire [23:0]                  bvr_pe_d;
 
   // Optimizer
   wire                         bvr_opt_group_start;
   wire                         bvr_opt_group_order;
   wire                         bvr_opt_group_first;
   wire                         bvr_opt_group_abort;
+  wire                         bvr_opt_group_rail;
+  wire                         bvr_opt_group_type;
+  wire [11:0]                  bvr_opt_group_delta;
   wire [RAILS-1:0]             bvr_opt_converged;
   wire [RAILS-1:0]             bvr_opt_trim_settled;
+  wire [RAILS-1:0]             bvr_opt_stalled;
   wire [15:0]                  bvr_opt_decisions;
+  wire [15:0]                  bvr_opt_drops;
   wire [17:0]                  bvr_opt_learn;
   wire [4:0]                   bvr_opt_group;
   wire [7:0]                   bvr_opt_step;
@@ -252,7 +263,11 @@ module bvr_top #(
   wire [9:0]                   bvr_regs_pe_load_delta;
   wire [15:0]                  bvr_regs_pe_contrast;
   wire [3:0]                   bvr_regs_opt_pairs;
+  wire [3:0]                   bvr_regs_opt_pairs_max;
   wire [7:0]                   bvr_regs_opt_trim_step_max;
+  wire [3:0]                   bvr_regs_opt_reruns;
+  wire [15:0]                  bvr_regs_pe_pair_limit;
+  wire [3:0]                   bvr_regs_pe_offs_shift;
 
   // ---------------------------------------------------------------------------
   // Port outputs
@@ -490,6 +505,8 @@ module bvr_top #(
       .bvr_regs_opt_step_max_i(bvr_regs_opt_step_max),
       .bvr_regs_opt_trim_step_max_i(bvr_regs_opt_trim_step_max),
       .bvr_regs_opt_pairs_i  (bvr_regs_opt_pairs),
+      .bvr_regs_opt_pairs_max_i(bvr_regs_opt_pairs_max),
+      .bvr_regs_opt_reruns_i (bvr_regs_opt_reruns),
       .bvr_regs_opt_conv_i   (bvr_regs_opt_conv),
       .bvr_regs_learn_sel_i  (bvr_regs_learn_sel),
       .bvr_pe_busy_i         (bvr_pe_busy),
@@ -502,6 +519,7 @@ module bvr_top #(
       .bvr_pe_group_flag_i   (bvr_pe_group_flag),
       .bvr_pe_pair_done_i    (bvr_pe_pair_done),
       .bvr_pe_verdict_i      (bvr_pe_verdict),
+      .bvr_pe_pair_flag_i    (bvr_pe_pair_flag),
       .bvr_opt_dt_lh_o       (bvr_opt_dt_lh),
       .bvr_opt_dt_hl_o       (bvr_opt_dt_hl),
       .bvr_opt_floor_lh_o    (bvr_opt_floor_lh),
@@ -512,9 +530,14 @@ module bvr_top #(
       .bvr_opt_group_order_o (bvr_opt_group_order),
       .bvr_opt_group_first_o (bvr_opt_group_first),
       .bvr_opt_group_abort_o (bvr_opt_group_abort),
+      .bvr_opt_group_rail_o  (bvr_opt_group_rail),
+      .bvr_opt_group_type_o  (bvr_opt_group_type),
+      .bvr_opt_group_delta_o (bvr_opt_group_delta),
       .bvr_opt_converged_o   (bvr_opt_converged),
       .bvr_opt_trim_settled_o (bvr_opt_trim_settled),
+      .bvr_opt_stalled_o     (bvr_opt_stalled),
       .bvr_opt_decisions_o   (bvr_opt_decisions),
+      .bvr_opt_drops_o       (bvr_opt_drops),
       .bvr_opt_learn_o       (bvr_opt_learn),
       .bvr_opt_group_o       (bvr_opt_group),
       .bvr_opt_step_o        (bvr_opt_step)
@@ -551,6 +574,9 @@ module bvr_top #(
       .bvr_opt_group_order_i    (bvr_opt_group_order),
       .bvr_opt_group_first_i    (bvr_opt_group_first),
       .bvr_opt_group_abort_i    (bvr_opt_group_abort),
+      .bvr_opt_group_rail_i     (bvr_opt_group_rail),
+      .bvr_opt_group_type_i     (bvr_opt_group_type),
+      .bvr_opt_group_delta_i    (bvr_opt_group_delta),
       .bvr_regs_pe_win_i        (bvr_regs_pe_win),
       .bvr_regs_pe_settle_i     (bvr_regs_pe_settle),
       .bvr_regs_pe_var_shift_i  (bvr_regs_pe_var_shift),
@@ -560,6 +586,9 @@ module bvr_top #(
       .bvr_regs_pe_rej_limit_i  (bvr_regs_pe_rej_limit),
       .bvr_regs_pe_load_delta_i (bvr_regs_pe_load_delta),
       .bvr_regs_pe_contrast_i   (bvr_regs_pe_contrast),
+      .bvr_regs_pe_pair_limit_i (bvr_regs_pe_pair_limit),
+      .bvr_regs_pe_offs_shift_i (bvr_regs_pe_offs_shift),
+      .bvr_regs_opt_pairs_i     (bvr_regs_opt_pairs),
       .bvr_regs_err_band_i      (bvr_regs_err_band),
       .bvr_pe_win_start_o       (bvr_pe_win_start),
       .bvr_pe_lead_o            (bvr_pe_lead),
@@ -575,13 +604,19 @@ module bvr_top #(
       .bvr_pe_verdict_o         (bvr_pe_verdict),
       .bvr_pe_group_flag_o      (bvr_pe_group_flag),
       .bvr_pe_pair_done_o       (bvr_pe_pair_done),
+      .bvr_pe_pair_flag_o       (bvr_pe_pair_flag),
       .bvr_pe_dp_o              (bvr_pe_dp),
       .bvr_pe_z_o               (bvr_pe_z),
       .bvr_pe_sum_o             (bvr_pe_sum),
       .bvr_pe_pool_n_o          (bvr_pe_pool_n),
       .bvr_pe_groups_o          (bvr_pe_groups),
       .bvr_pe_contrast_o        (bvr_pe_contrast),
-      .bvr_pe_var_o             (bvr_pe_var)
+      .bvr_pe_var_o             (bvr_pe_var),
+      .bvr_pe_var_d_o           (bvr_pe_var_d),
+      .bvr_pe_d_o               (bvr_pe_d),
+      .bvr_pe_offs_o            (bvr_pe_offs),
+      .bvr_pe_pair_c_o          (bvr_pe_pair_c),
+      .bvr_pe_pair_o_o          (bvr_pe_pair_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -631,15 +666,23 @@ module bvr_top #(
       .bvr_pe_busy_i          (bvr_pe_busy),
       .bvr_pe_flag_i          (bvr_pe_flag),
       .bvr_pe_pair_done_i     (bvr_pe_pair_done),
+      .bvr_pe_pair_flag_i     (bvr_pe_pair_flag),
       .bvr_pe_order_i         (bvr_pe_order),
       .bvr_pe_lead_i          (bvr_pe_lead),
       .bvr_pe_pool_n_i        (bvr_pe_pool_n),
       .bvr_pe_groups_i        (bvr_pe_groups),
       .bvr_pe_sum_i           (bvr_pe_sum),
       .bvr_pe_contrast_i      (bvr_pe_contrast),
+      .bvr_pe_offs_i          (bvr_pe_offs),
+      .bvr_pe_pair_c_i        (bvr_pe_pair_c),
+      .bvr_pe_pair_o_i        (bvr_pe_pair_o),
+      .bvr_pe_var_d_i         (bvr_pe_var_d),
+      .bvr_pe_d_i             (bvr_pe_d),
       .bvr_opt_converged_i    (bvr_opt_converged),
       .bvr_opt_trim_settled_i (bvr_opt_trim_settled),
+      .bvr_opt_stalled_i      (bvr_opt_stalled),
       .bvr_opt_decisions_i    (bvr_opt_decisions),
+      .bvr_opt_drops_i        (bvr_opt_drops),
       .bvr_opt_learn_i        (bvr_opt_learn),
       .bvr_opt_group_i        (bvr_opt_group),
       .bvr_opt_step_i         (bvr_opt_step),
@@ -704,7 +747,11 @@ module bvr_top #(
       .bvr_regs_pe_load_delta_o(bvr_regs_pe_load_delta),
       .bvr_regs_pe_contrast_o (bvr_regs_pe_contrast),
       .bvr_regs_opt_pairs_o   (bvr_regs_opt_pairs),
-      .bvr_regs_opt_trim_step_max_o(bvr_regs_opt_trim_step_max)
+      .bvr_regs_opt_pairs_max_o(bvr_regs_opt_pairs_max),
+      .bvr_regs_opt_trim_step_max_o(bvr_regs_opt_trim_step_max),
+      .bvr_regs_opt_reruns_o  (bvr_regs_opt_reruns),
+      .bvr_regs_pe_pair_limit_o(bvr_regs_pe_pair_limit),
+      .bvr_regs_pe_offs_shift_o(bvr_regs_pe_offs_shift)
   );
 
 endmodule
