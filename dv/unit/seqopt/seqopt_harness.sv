@@ -187,6 +187,11 @@ module seqopt_harness #(
   logic [      7:0] opt_step;
   logic             opt_group_order;
   logic             opt_group_first;
+  logic             opt_group_rail;
+  logic             opt_group_type;
+  logic [     11:0] opt_group_delta;
+  logic [RAILS-1:0] opt_stalled;
+  logic [     15:0] opt_drops;
 
   bvr_dtopt #(
       .RAILS(RAILS)
@@ -218,6 +223,8 @@ module seqopt_harness #(
       .bvr_regs_opt_conv_i  (8'd4),
       .bvr_regs_opt_trim_step_max_i(8'd16),
       .bvr_regs_opt_pairs_i (4'd2),
+      .bvr_regs_opt_pairs_max_i(4'd8),
+      .bvr_regs_opt_reruns_i(4'd4),
       .bvr_regs_learn_sel_i (5'd0),
       .bvr_pe_busy_i        (1'b0),
       .bvr_pe_apply_b_i     (1'b0),
@@ -229,6 +236,7 @@ module seqopt_harness #(
       .bvr_pe_verdict_i     (2'd0),
       .bvr_pe_group_flag_i  (1'b0),
       .bvr_pe_pair_done_i   (1'b0),
+      .bvr_pe_pair_flag_i   (1'b0),
       .bvr_opt_dt_lh_o      (opt_dt_lh),
       .bvr_opt_dt_hl_o      (opt_dt_hl),
       .bvr_opt_floor_lh_o   (opt_floor_lh),
@@ -239,6 +247,11 @@ module seqopt_harness #(
       .bvr_opt_group_abort_o(opt_group_abort),
       .bvr_opt_group_order_o(opt_group_order),
       .bvr_opt_group_first_o(opt_group_first),
+      .bvr_opt_group_rail_o (opt_group_rail),
+      .bvr_opt_group_type_o (opt_group_type),
+      .bvr_opt_group_delta_o(opt_group_delta),
+      .bvr_opt_stalled_o    (opt_stalled),
+      .bvr_opt_drops_o      (opt_drops),
       .bvr_opt_converged_o  (opt_converged),
       .bvr_opt_trim_settled_o (opt_trim_settled),
       .bvr_opt_decisions_o  (opt_decisions),
