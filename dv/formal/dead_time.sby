@@ -2,21 +2,19 @@
 # dead_time.sby : dead times at the gates against their floors
 # =============================================================================
 # held_fault proves the floors with all-off lasting two cycles or more.
-# short_fault allows a one-cycle all-off and is bounded to depth 16.
+# short_fault drops that assumption, so a one-cycle all-off can restart the
+# phase before DT_HL has passed since HS went off.
 
 [tasks]
 held_fault
 short_fault
 
 [options]
-held_fault:  mode prove
-held_fault:  depth 8
-short_fault: mode bmc
-short_fault: depth 16
+mode prove
+depth 8
 
 [engines]
-short_fault: abc bmc3
-held_fault: smtbmc yices
+smtbmc yices
 
 [script]
 held_fault:  read_slang -I include fv_dead_time.sv bvr_dpwm_phase.v bvr_dtopt_edge.v --top fv_dead_time
