@@ -199,7 +199,14 @@ bind bvr_dtopt bvr_dtopt_move_chk #(
     .opt_wr     (opt_wr),
     .member     (opt_member),
     .group_start(bvr_opt_group_start_o),
-    .group_first(bvr_opt_group_first_o)
+    .group_first(bvr_opt_group_first_o),
+    .group_abort(bvr_opt_group_abort_o),
+    .result     (bvr_pe_verdict_vld_i),
+    .group_flag (bvr_pe_group_flag_i),
+    .pair_flag  (bvr_pe_pair_flag_i),
+    .pair_done  (bvr_pe_pair_done_i),
+    .verdict    (bvr_pe_verdict_i),
+    .reruns     (bvr_regs_opt_reruns_i)
 );
 
 // -----------------------------------------------------------------------------

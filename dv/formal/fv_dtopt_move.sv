@@ -21,12 +21,40 @@ module fv_dtopt_move #(
     input wire [     11:0] member,
     input wire             group_start,
     input wire             group_first,
-    input wire [     11:0] pending_backoff
+    input wire             group_abort,
+    input wire [     11:0] pending_backoff,
+    input wire             result,
+    input wire             group_flag,
+    input wire             pair_flag,
+    input wire             pair_done,
+    input wire [      1:0] verdict,
+    input wire [      3:0] reruns
 );
 
   localparam [11:0] LH_EDGES = 12'b0101_0101_0101;
   localparam [11:0] HL_EDGES = 12'b1010_1010_1010;
   localparam [11:0] RAIL1_EDGES = (RAILS > 1) ? 12'hF00 : 12'h000;
+  localparam [1:0] VERDICT_B = 2'd1;
+
+  // Optimizer control states
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_SELECT = 4'd1;
+  localparam [3:0] ST_PREP = 4'd2;
+  localparam [3:0] ST_CHECK = 4'd3;
+  localparam [3:0] ST_RUN = 4'd4;
+  localparam [3:0] ST_DECIDE = 4'd5;
+  localparam [3:0] ST_LOAD = 4'd6;
+  localparam [3:0] ST_WAIT = 4'd7;
+  localparam [3:0] ST_DROP = 4'd8;
+
+  wire [ 3:0] ctrl_state = u_ctrl.state_q;
+  wire [11:0] ctrl_member = u_ctrl.member_q;
+  wire [11:0] ctrl_in_b = u_ctrl.in_b_q;
+  wire        ctrl_accept = u_ctrl.accept_pend_q;
+  wire        ctrl_open = u_ctrl.open_q;
+  wire [ 3:0] ctrl_reruns = u_ctrl.reruns_q;
+  wire [ 1:0] ctrl_verdict = u_ctrl.verdict_q;
+  wire [95:0] ctrl_a = u_ctrl.a_q;
 
   // ---------------------------------------------------------------------------
   // Start in reset
@@ -36,6 +64,18 @@ module fv_dtopt_move #(
   always @(posedge clk) first_q <= 1'b0;
 
   always @* if (first_q) assume (!rst_n);
+
+  // Boundaries come from the period counter, so a group is prepared between
+  // two of them. Only a spacing of 8 cycles is taken, well below the period.
+  reg [3:0] gap_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) gap_q <= 4'd15;
+    else if (period) gap_q <= 4'd0;
+    else if (gap_q != 4'd15) gap_q <= gap_q + 4'd1;
+  end
+
+  always @* if (period) assume (gap_q >= 4'd7);
 
   // ---------------------------------------------------------------------------
   // Group of the running decision
@@ -98,6 +138,45 @@ module fv_dtopt_move #(
   end
 
   // ---------------------------------------------------------------------------
+  // Decisions from the estimator's results
+  // ---------------------------------------------------------------------------
+  // A group is in flight from its start to its result or abort. A flagged
+  // result finding RERUNS reruns already run drops the decision, and an
+  // unflagged pair result with B better ends it with a move that lands by the
+  // next start.
+  reg        flight_q;
+  reg  [3:0] rerun_count_q;
+  reg        dropped_q;
+  reg        verdict_b_q;
+  reg        flight_edge_q;
+  reg        verdict_b_edge_q;
+
+  wire       flight = (group_start || flight_q) && !group_abort;
+  wire       taken = flight && result;
+  wire       flagged_result = taken && (group_flag || pair_flag);
+  wire [3:0] rerun_count = (group_start && group_first) ? 4'd0 : rerun_count_q;
+  wire       limit_drop = flagged_result && (rerun_count >= reruns);
+  wire       verdict_b = taken && !group_flag && !pair_flag && pair_done && (verdict == VERDICT_B);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flight_q         <= 1'b0;
+      rerun_count_q    <= 4'd0;
+      dropped_q        <= 1'b0;
+      verdict_b_q      <= 1'b0;
+      flight_edge_q    <= 1'b0;
+      verdict_b_edge_q <= 1'b0;
+    end else begin
+      flight_q         <= flight && !result;
+      rerun_count_q    <= (flagged_result && !limit_drop) ? rerun_count + 4'd1 : rerun_count;
+      dropped_q        <= limit_drop || (dropped_q && !group_start);
+      verdict_b_q      <= verdict_b || (verdict_b_q && !group_start);
+      flight_edge_q    <= flight;
+      verdict_b_edge_q <= verdict_b_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   genvar p;
@@ -110,6 +189,53 @@ module fv_dtopt_move #(
       wire [7:0] lh_before = live_lh_q[p*8+:8];
       wire [7:0] hl_before = live_hl_q[p*8+:8];
       wire       quiet = !dt_wr_q[p] && !floor_wr_q[p] && !band_load_q[RAIL];
+
+      // Values at rest, which only a write, a band load, a back-off or the
+      // move of a decision with B better may change
+      reg  [7:0] rest_lh_q;
+      reg  [7:0] rest_hl_q;
+      wire       outside = !quiet || flagged_q[p];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          rest_lh_q <= lh;
+          rest_hl_q <= hl;
+        end else if (applied_q) begin
+          if (outside || (opt_wr_q[2*p] && verdict_b_edge_q)) rest_lh_q <= lh;
+          if (outside || (opt_wr_q[2*p+1] && verdict_b_edge_q)) rest_hl_q <= hl;
+        end
+      end
+
+      // Rest values equal A while the group runs and while the edge is at B,
+      // and the live value otherwise
+      wire       in_b_lh = ctrl_in_b[2*p];
+      wire       in_b_hl = ctrl_in_b[2*p+1];
+      wire       running = (ctrl_state == ST_CHECK) || (ctrl_state == ST_RUN);
+      wire [7:0] a_lh = ctrl_a[16*p+:8];
+      wire [7:0] a_hl = ctrl_a[16*p+8+:8];
+      wire       a_lh_ok = (rest_lh_q == a_lh) && (a_lh <= 8'd205) && (a_lh >= 8'd10) &&
+                           (a_lh >= floor_lh[p*8+:8]);
+      wire       a_hl_ok = (rest_hl_q == a_hl) && (a_hl <= 8'd205) && (a_hl >= 8'd10) &&
+                           (a_hl >= floor_hl[p*8+:8]);
+
+      always @* begin
+        if (rst_n && !first_q) begin
+          if (in_b_lh || (running && ctrl_member[2*p])) assert (a_lh_ok);
+          if (in_b_hl || (running && ctrl_member[2*p+1])) assert (a_hl_ok);
+          if (!applied_q && !in_b_lh) assert (rest_lh_q == lh);
+          if (!applied_q && !in_b_hl) assert (rest_hl_q == hl);
+        end
+      end
+
+      // Outside a group in flight, a move of a quiet edge restores its rest
+      // value unless a decision has just ended with B better
+      always @* begin
+        if (rst_n && !first_q && applied_q && !outside && !flight_edge_q &&
+            !verdict_b_edge_q) begin
+          if (opt_wr_q[2*p]) assert (lh == rest_lh_q);
+          if (opt_wr_q[2*p+1]) assert (hl == rest_hl_q);
+        end
+      end
 
       // A store change that no move, load or write explains belongs to a
       // flagging phase
@@ -128,6 +254,7 @@ module fv_dtopt_move #(
     if (rst_n && !first_q) begin
       if (group_start) assert (legal_group(member));
       if (group_start && !group_first) assert ((member & ~group_q) == 12'd0);
+      if (group_start && dropped_q) assert (group_first);
       assert ((opt_wr & ~group) == 12'd0);
     end
   end
@@ -136,20 +263,6 @@ module fv_dtopt_move #(
   // Invariants of the optimizer control
   // ---------------------------------------------------------------------------
   // Proved with the properties, they close the induction step.
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_SELECT = 3'd1;
-  localparam [2:0] ST_PREP = 3'd2;
-  localparam [2:0] ST_CHECK = 3'd3;
-  localparam [2:0] ST_RUN = 3'd4;
-  localparam [2:0] ST_DECIDE = 3'd5;
-  localparam [2:0] ST_LOAD = 3'd6;
-  localparam [2:0] ST_WAIT = 3'd7;
-
-  wire [ 2:0] ctrl_state = u_ctrl.state_q;
-  wire [11:0] ctrl_member = u_ctrl.member_q;
-  wire [11:0] ctrl_in_b = u_ctrl.in_b_q;
-  wire        ctrl_accept = u_ctrl.accept_pend_q;
-  wire        ctrl_open = u_ctrl.open_q;
   wire        preparing = (ctrl_state == ST_SELECT || ctrl_state == ST_LOAD ||
                            ctrl_state == ST_PREP || ctrl_state == ST_CHECK);
 
@@ -166,8 +279,24 @@ module fv_dtopt_move #(
       if (ctrl_state == ST_RUN || ctrl_state == ST_WAIT || ctrl_state == ST_DECIDE)
         assert (ctrl_open);
       assert ((ctrl_in_b & ~ctrl_member) == 12'd0);
+      assert (ctrl_in_b == 12'd0 || ctrl_in_b == ctrl_member);
+      if (ctrl_member != 12'd0)
+        assert (((ctrl_member & RAIL1_EDGES) != 12'd0) == u_ctrl.rail_q);
+      assert ((ctrl_state == ST_RUN) == ((group_start || flight_q) && !group_abort));
+      if (dropped_q && !group_start)
+        assert (!flight_q && (ctrl_state == ST_DROP || !ctrl_open));
+      if (ctrl_state == ST_DROP) assert (dropped_q);
+      if (verdict_b_q && !group_start)
+        assert (!flight_q && !dropped_q && ctrl_state != ST_WAIT);
+      if (ctrl_state == ST_SELECT) assert (gap_q == 4'd0);
+      if (ctrl_state == ST_LOAD) assert (gap_q == 4'd1);
+      if (ctrl_state == ST_PREP) assert (gap_q == 4'd2);
+      if (ctrl_state == ST_CHECK) assert (gap_q == 4'd3);
+      if (ctrl_open && !(group_start && group_first)) assert (rerun_count_q == ctrl_reruns);
+      if (ctrl_accept || (ctrl_state == ST_DECIDE && ctrl_verdict == VERDICT_B))
+        assert (verdict_b_q);
       for (i = 0; i < 6; i = i + 1) begin
-        if (pending_backoff[2*i] || pending_backoff[2*i+1]) assert (events_q[i]);
+        assert ((pending_backoff[2*i] || pending_backoff[2*i+1]) == events_q[i]);
         assert (floor_lh[i*8+:8] <= 8'd205 && floor_hl[i*8+:8] <= 8'd205);
         assert (live_lh[i*8+:8] <= 8'd205 && live_lh[i*8+:8] >= floor_lh[i*8+:8]);
         assert (live_hl[i*8+:8] <= 8'd205 && live_hl[i*8+:8] >= floor_hl[i*8+:8]);
@@ -197,5 +326,12 @@ bind bvr_dtopt fv_dtopt_move #(
     .member     (opt_member),
     .group_start(bvr_opt_group_start_o),
     .group_first(bvr_opt_group_first_o),
-    .pending_backoff(pend_edge_q)
+    .group_abort(bvr_opt_group_abort_o),
+    .pending_backoff(pend_edge_q),
+    .result(bvr_pe_verdict_vld_i),
+    .group_flag(bvr_pe_group_flag_i),
+    .pair_flag(bvr_pe_pair_flag_i),
+    .pair_done(bvr_pe_pair_done_i),
+    .verdict(bvr_pe_verdict_i),
+    .reruns(bvr_regs_opt_reruns_i)
 );
