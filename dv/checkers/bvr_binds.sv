@@ -26,7 +26,12 @@ bind bvr_top bvr_offset_chk #(
     .bvr_fine_ls_o   (bvr_fine_ls_o),
     .bvr_seq_phase_on(bvr_seq_phase_on),
     .bvr_seq_state   (bvr_seq_state),
-    .bvr_seq_nactive (bvr_seq_nactive)
+    .bvr_seq_nactive (bvr_seq_nactive),
+    .bvr_dpwm_cnt    (bvr_dpwm_cnt),
+    .bvr_dpwm_start  (bvr_dpwm_start),
+    .bvr_seq_all_off (bvr_seq_all_off),
+    .bvr_seq_crowbar (bvr_seq_crowbar),
+    .bvr_prot_oc_cut (bvr_prot_oc_cut)
 );
 
 // The write selects are read from inside the register block and zero-extended.

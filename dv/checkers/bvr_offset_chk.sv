@@ -17,7 +17,12 @@ module bvr_offset_chk #(
     input logic [         29:0] bvr_fine_ls_o,
     input logic [          5:0] bvr_seq_phase_on,
     input logic [  RAILS*2-1:0] bvr_seq_state,
-    input logic [  RAILS*3-1:0] bvr_seq_nactive
+    input logic [  RAILS*3-1:0] bvr_seq_nactive,
+    input logic [          8:0] bvr_dpwm_cnt,
+    input logic [          5:0] bvr_dpwm_start,
+    input logic [    RAILS-1:0] bvr_seq_all_off,
+    input logic [    RAILS-1:0] bvr_seq_crowbar,
+    input logic [          5:0] bvr_prot_oc_cut
 );
 
   // ---------------------------------------------------------------------------
@@ -29,6 +34,13 @@ module bvr_offset_chk #(
   localparam int RailBShift = 1280;
   localparam logic [1:0] StateSoftStart = 2'd1;
   localparam logic [1:0] StateRegulate = 2'd2;
+
+  // Cycles from a change of the phase set to the first start on the new
+  // offset: 3 to the latch decision, at most 319 to the first latch on the
+  // new offset and 4 more when a start latched before the change blocks it,
+  // 5 from latch to start, and one period when the LS minimum on-time delays
+  // that start.
+  localparam int StartBound = 651;
 
   // ---------------------------------------------------------------------------
   // Rail layout
@@ -151,6 +163,65 @@ module bvr_offset_chk #(
     state_q    <= bvr_seq_state;
     nact_q     <= bvr_seq_nactive;
     phase_on_q <= bvr_seq_phase_on;
+  end
+
+  // ---------------------------------------------------------------------------
+  // First start on a new offset
+  // ---------------------------------------------------------------------------
+  // Every phase that is active after a change of its rail's phase set must
+  // start on its new offset within StartBound cycles, unless a fault
+  // response, a cut or a further change reaches it first.
+  logic [Phases-1:0] watch_q;
+  logic [Phases-1:0] late_q;
+  int                wait_q       [Phases];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < Phases; p++) begin
+      int   rail;
+      int   nact;
+      int   rank;
+      int   tick;
+      logic set_change;
+      logic upset;
+      logic on_offset;
+
+      rail = rail_of(p);
+      nact = 0;
+      set_change = 1'b0;
+      for (int q = 0; q < Phases; q++) begin
+        if (rail_of(q) != rail) continue;
+        if (bvr_seq_phase_on[q]) nact++;
+        if (bvr_seq_phase_on[q] != phase_on_q[q]) set_change = 1'b1;
+      end
+      rank = p - first_of(rail);
+      tick = TicksPerCycle * int'(bvr_dpwm_cnt) + int'(bvr_fine_ls_o[p*5+:5]);
+      upset = bvr_seq_all_off[rail] || bvr_seq_crowbar[rail] || bvr_prot_oc_cut[p] ||
+          !bvr_seq_phase_on[p] ||
+          (bvr_seq_state[rail*2+:2] != StateSoftStart && bvr_seq_state[rail*2+:2] != StateRegulate);
+      on_offset = bvr_dpwm_start[p] && ls_q[p] && !bvr_gate_ls_o[p] && nact > rank &&
+          tick == offset_of(rank, nact, rail) % int'(PeriodTicks);
+
+      if (!armed || !rst_n) begin
+        watch_q[p] <= 1'b0;
+        late_q[p]  <= 1'b0;
+        wait_q[p]  <= 0;
+      end else if (set_change) begin
+        watch_q[p] <= !upset;
+        late_q[p]  <= 1'b0;
+        wait_q[p]  <= 1;
+      end else begin
+        watch_q[p] <= watch_q[p] && !upset && !on_offset;
+        late_q[p]  <= watch_q[p] && !upset && !on_offset && wait_q[p] >= StartBound;
+        if (wait_q[p] <= StartBound) wait_q[p] <= wait_q[p] + 1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Phases; p++) begin : g_first
+    first_start_on_offset :
+    assert property (@(posedge clk) disable iff (!rst_n) !late_q[p])
+    else $error("bvr_offset_chk: phase %0d not on its new offset %0d cycles after a change", p,
+                StartBound);
   end
 
 endmodule
