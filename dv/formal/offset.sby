@@ -3,6 +3,10 @@
 # =============================================================================
 # One task per build and phase, because the induction step of all six phases
 # at once takes the solver over ten minutes.
+# The time from a count change to the first start on the new offset is
+# checked in simulation only (bvr_offset_chk). At a duty near Dmax a start
+# delayed by the LS minimum on-time delays the next start again, so the
+# present delay rule gives no bound that could be proved here.
 
 [tasks]
 six_phase_0
