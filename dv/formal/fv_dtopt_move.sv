@@ -45,9 +45,9 @@ module fv_dtopt_move #(
   localparam [3:0] ST_DECIDE = 4'd5;
   localparam [3:0] ST_LOAD = 4'd6;
   localparam [3:0] ST_WAIT = 4'd7;
-  localparam [3:0] ST_DROP = 4'd8;
 
-  wire [ 3:0] ctrl_state = u_ctrl.state_q;
+  wire [ 3:0] ctrl_state = {1'b0, u_ctrl.state_q};
+  wire        ctrl_drop = (ctrl_state == ST_DECIDE) && u_ctrl.drop_q;
   wire [11:0] ctrl_member = u_ctrl.member_q;
   wire [11:0] ctrl_in_b = u_ctrl.in_b_q;
   wire        ctrl_accept = u_ctrl.accept_pend_q;
@@ -284,8 +284,9 @@ module fv_dtopt_move #(
         assert (((ctrl_member & RAIL1_EDGES) != 12'd0) == u_ctrl.rail_q);
       assert ((ctrl_state == ST_RUN) == ((group_start || flight_q) && !group_abort));
       if (dropped_q && !group_start)
-        assert (!flight_q && (ctrl_state == ST_DROP || !ctrl_open));
-      if (ctrl_state == ST_DROP) assert (dropped_q);
+        assert (!flight_q && (ctrl_drop || !ctrl_open));
+      if (ctrl_drop) assert (dropped_q);
+      if (u_ctrl.drop_q) assert (ctrl_state == ST_DECIDE);
       if (verdict_b_q && !group_start)
         assert (!flight_q && !dropped_q && ctrl_state != ST_WAIT);
       if (ctrl_state == ST_SELECT) assert (gap_q == 4'd0);
