@@ -8,7 +8,6 @@
 localparam int CREG_SWEEP       = 14;
 localparam int CREG_SETTLE      = 12;
 localparam int CREG_SHOOT_PHASE = 5;
-localparam int CREG_COMMIT_WAIT = 8;
 
 // -----------------------------------------------------------------------------
 // Event monitors
@@ -97,18 +96,16 @@ function automatic logic [31:0] creg_scaled(logic [31:0] word, int num);
   return {16'((int'(high) * num) / 16), 16'((int'(low) * num) / 16)};
 endfunction
 
-// COMMIT bit of rail 0 read back until the copy, then held clear over the
-// boundaries that follow, because one commit arms one copy
-task automatic creg_commit_done(string what);
+// COMMIT bit of rail 0 after the boundary that arms the commit. The rail
+// holds a new duty command in every phase slot, so the copy has happened half
+// a period later, and one commit arms one copy, so the bit stays clear over
+// the boundaries that follow.
+task automatic creg_commit_done(bit armed, string what);
   logic [31:0] data;
-  bit          copied;
-  copied = 1'b0;
-  for (int i = 0; i < CREG_COMMIT_WAIT && !copied; i++) begin
-    apb_read(BVR_REG_COMMIT, data);
-    if (data[0] == 1'b0) copied = 1'b1;
-    else wait_cycles(BVR_PERIOD_CYCLES / 4);
-  end
-  tb_check(copied, $sformatf("%s: COMMIT still set after %0d reads", what, CREG_COMMIT_WAIT));
+  if (!armed) creg_wait_boundary();
+  wait_cycles(BVR_PERIOD_CYCLES / 2);
+  apb_read(BVR_REG_COMMIT, data);
+  tb_check(data[0] == 1'b0, $sformatf("%s: COMMIT still set half a period after arming", what));
   for (int i = 0; i < 3; i++) begin
     creg_wait_boundary();
     wait_cycles(BVR_PERIOD_CYCLES / 2);
@@ -305,14 +302,14 @@ task automatic test_cover_reg_commit();
   apb_read(BVR_REG_STATUS, data);
   tb_check(data[BVR_STATUS_COMMIT_LSB], "STATUS shows no commit pending");
   tb_check(creg_boundary_cycle == period_first, "the commit writes fell in two periods");
-  creg_commit_done("commit while pending");
+  creg_commit_done(1'b0, "commit while pending");
 
   // Commit completing in the cycle that arms a pending commit
   apb_write(rail_reg(0, BVR_RREG_COEF01), coef01);
   apb_write(rail_reg(0, BVR_RREG_COEF23), coef23);
   apb_write(BVR_REG_COMMIT, 32'd1);
   creg_write_in_boundary(BVR_REG_COMMIT, 32'd1, "COMMIT");
-  creg_commit_done("commit in the arming cycle");
+  creg_commit_done(1'b1, "commit in the arming cycle");
 
   wait_periods(10);
   tb_check(rail_state(0) == BVR_RAIL_REGULATE, "rail 0 left REGULATE");
