@@ -1172,11 +1172,11 @@ Address     Name              Access  Reset        Fields
 0x0C4       PE_SUM            RO      0            Pooled sum S, signed, 29 bits sign-extended
 0x0C8       PE_LOADC          RO      0            Load contrast C of the last group, signed,
                                                    saturated to 32 bits
-0x0CC       PE_PAIR           RW      0x000207D0   [15:0] PAIR_LIMIT, pair load limit in
+0x0CC       PE_PAIR           RW      0x000309C4   [15:0] PAIR_LIMIT, pair load limit in
                                                    0.1 mW, [19:16] OFFS_SHIFT
-0x0D0       PE_OFFS0          RO      0x0220FEA0   Rail 0 offset coefficients, signed, 8
+0x0D0       PE_OFFS0          RO      0x01EAFEF4   Rail 0 offset coefficients, signed, 8
                                                    fractional bits: [15:0] LH, [31:16] HL
-0x0D4       PE_OFFS1          RO      0x0220FEA0   Rail 1, as PE_OFFS0
+0x0D4       PE_OFFS1          RO      0x01EAFEF4   Rail 1, as PE_OFFS0
 0x0D8       PE_PAIRC          RO      0            C1 + C2 of the last completed pair, signed
 0x0DC       PE_PAIRO          RO      0            O of the last completed pair, signed
 0x0E0       PE_VARD_LO        RO      VAR_INIT     V_D bits 31:0

@@ -431,7 +431,7 @@
 #define BVR_LEARN_SEL_RESET           0x00000000u
 #define BVR_OPT_POOL_RESET            0x00041082u
 #define BVR_PE_CONTRAST_RESET         0x00000FA0u
-#define BVR_PE_PAIR_RESET             0x000207D0u
+#define BVR_PE_PAIR_RESET             0x000309C4u
 
 /* Coefficient reset words of a rail: the six-phase bank, or the four- and
  * two-phase banks of rails 0 and 1 in the 4+2 build */

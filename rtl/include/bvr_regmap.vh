@@ -187,8 +187,8 @@ localparam [7:0]  BVR_RST_OPT_TRIM_MAX  = 8'd16;
 localparam [3:0]  BVR_RST_OPT_RERUNS    = 4'd4;
 localparam [15:0] BVR_RST_PE_LOADC_LIM  = 16'd4000;
 localparam [4:0]  BVR_RST_LEARN_SEL     = 5'd0;
-localparam [15:0] BVR_RST_PE_PAIR_LIMIT = 16'd2000;
-localparam [3:0]  BVR_RST_PE_OFFS_SHIFT = 4'd2;
+localparam [15:0] BVR_RST_PE_PAIR_LIMIT = 16'd2500;
+localparam [3:0]  BVR_RST_PE_OFFS_SHIFT = 4'd3;
 
 // -----------------------------------------------------------------------------
 // Reset values of fields without their own constant above

@@ -22,13 +22,13 @@ module regs_harness #(
   `include "bvr_regmap.vh"
   `include "bvr_coef_reset.vh"
 
-  // Offset coefficients as the estimator shows them after reset (HL 544 and
-  // LH -352 on each rail), rail-1 half zero with one rail
-  localparam logic [63:0] OFFS_RESET = (RAILS == 2) ? 64'h0220_FEA0_0220_FEA0 :
-                                                      64'h0000_0000_0220_FEA0;
+  // Offset coefficients as the estimator shows them after reset (HL 490 and
+  // LH -268 on each rail), rail-1 half zero with one rail
+  localparam logic [63:0] OFFS_RESET = (RAILS == 2) ? 64'h01EA_FEF4_01EA_FEF4 :
+                                                      64'h0000_0000_01EA_FEF4;
 
   // PE_PAIR reset word of the Interface Specification, section 12.3
-  localparam logic [31:0] PE_PAIR_RESET = 32'h0002_07D0;
+  localparam logic [31:0] PE_PAIR_RESET = 32'h0003_09C4;
 
   typedef enum int {
     NONE,
