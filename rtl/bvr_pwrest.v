@@ -258,10 +258,10 @@ module bvr_pwrest #(
     end
   endfunction
 
-  reg [ LFSR_W-1:0] lfsr_q;
-  reg [ POOL_W-1:0] groups_q;
-  reg               rail_q;
-  reg               type_q;
+  reg [LFSR_W-1:0] lfsr_q;
+  reg [POOL_W-1:0] groups_q;
+  reg rail_q;
+  reg type_q;
   reg [DELTA_W-1:0] delta_q;
   wire [LFSR_W-1:0] lfsr_next = lfsr_advance(lfsr_q);
   wire [SPAN_W-1:0] span = {bvr_regs_pe_win_i + 6'd1, {BLK_W{1'b0}}} +
@@ -308,11 +308,11 @@ module bvr_pwrest #(
   // ===========================================================================
   // Window flags
   // ===========================================================================
-  reg [RAILS*2-1:0] state_q;
-  reg [RAILS*3-1:0] nactive_q;
-  reg [RAILS*2-1:0] band_q;
+  reg [ RAILS*2-1:0] state_q;
+  reg [ RAILS*3-1:0] nactive_q;
+  reg [ RAILS*2-1:0] band_q;
   reg [RAILS*10-1:0] vset_q;
-  reg               hist_vld_q;
+  reg                hist_vld_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -111,9 +111,9 @@ module bvr_pwrest_offs #(
   // ---------------------------------------------------------------------------
   // Order-0 group held pending
   // ---------------------------------------------------------------------------
-  reg [  C_W-1:0] c_now_q;
+  reg [C_W-1:0] c_now_q;
   reg [DELTA_W-1:0] delta_now_q;
-  reg [  C_W-1:0] c_held_q;
+  reg [C_W-1:0] c_held_q;
   reg [DELTA_W-1:0] delta_held_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -158,29 +158,29 @@ module bvr_pwrest_offs #(
   // ---------------------------------------------------------------------------
   // Operands: x, x (WIN + 1), magnitudes and the shift
   // ---------------------------------------------------------------------------
-  reg  [      X_W-1:0] x_q;
-  reg  [   CSUM_W-1:0] csum_q;
-  reg  [  LIMIT_W-1:0] limit_q;
+  reg  [    X_W-1:0] x_q;
+  reg  [ CSUM_W-1:0] csum_q;
+  reg  [LIMIT_W-1:0] limit_q;
   reg  [  BLK_W-1:0] blocks_q;
-  reg  [    LEN_W-1:0] win_len_q;
-  reg  [     XW_W-1:0] xw_q;
-  reg  [   XMAG_W-1:0] x_mag_q;
-  reg  [     COEF_W-1:0] a_q;
-  reg  [     COEF_W-1:0] a_mag_q;
-  reg  [  XWMAG_W-1:0] xw_mag_q;
-  reg                  a_neg_q;
-  reg                  prod_neg_q;
-  reg  [    LEN_W-1:0] x_len_q;
-  reg  [      H_W-1:0] shift_q;
-  wire [       BLK_W-1:0] blocks = {1'b0, win_i} + 1'b1;
+  reg  [  LEN_W-1:0] win_len_q;
+  reg  [   XW_W-1:0] xw_q;
+  reg  [ XMAG_W-1:0] x_mag_q;
+  reg  [ COEF_W-1:0] a_q;
+  reg  [ COEF_W-1:0] a_mag_q;
+  reg  [XWMAG_W-1:0] xw_mag_q;
+  reg                a_neg_q;
+  reg                prod_neg_q;
+  reg  [  LEN_W-1:0] x_len_q;
+  reg  [    H_W-1:0] shift_q;
+  wire [  BLK_W-1:0] blocks = {1'b0, win_i} + 1'b1;
   wire [LIMIT_W-7:0] limit_blocks = limit_i * blocks;
-  wire [   XMAG_W-1:0] x_less = x_mag_q - 1'b1;
-  wire [    LEN_W-1:0] x_bits = bitlen(x_less);
-  wire [    LEN_W-1:0] win_bits = bitlen({{(XMAG_W - 5) {1'b0}}, win_i});
-  wire [       X_W-1:0] x_neg = -x_q;
-  wire [      XW_W-1:0] xw_neg = -xw_q;
-  wire [    COEF_W-1:0] a_sel = coef_q[index*COEF_W+:COEF_W];
-  wire [    COEF_W-1:0] a_neg = -a_q;
+  wire [ XMAG_W-1:0] x_less = x_mag_q - 1'b1;
+  wire [  LEN_W-1:0] x_bits = bitlen(x_less);
+  wire [  LEN_W-1:0] win_bits = bitlen({{(XMAG_W - 5) {1'b0}}, win_i});
+  wire [    X_W-1:0] x_neg = -x_q;
+  wire [   XW_W-1:0] xw_neg = -xw_q;
+  wire [ COEF_W-1:0] a_sel = coef_q[index*COEF_W+:COEF_W];
+  wire [ COEF_W-1:0] a_neg = -a_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,7 +224,7 @@ module bvr_pwrest_offs #(
         xw_mag_q   <= xw_q[XW_W-1] ? {{(XWMAG_W - XW_W) {1'b0}}, xw_neg} :
             {{(XWMAG_W - XW_W) {1'b0}}, xw_q};
         prod_neg_q <= a_neg_q ^ xw_q[XW_W-1];
-        x_len_q    <= (x_bits > LX_MIN[LEN_W-1:0]) ? x_bits : LX_MIN[LEN_W-1:0];
+        x_len_q <= (x_bits > LX_MIN[LEN_W-1:0]) ? x_bits : LX_MIN[LEN_W-1:0];
       end
       if (stage_q[2]) begin
         shift_q <= {1'b0, shift_i} + {1'b0, x_len_q} + {1'b0, win_len_q} - FRAC_ADJ[H_W-1:0];
@@ -296,10 +296,10 @@ module bvr_pwrest_offs #(
   // ---------------------------------------------------------------------------
   // Pair status
   // ---------------------------------------------------------------------------
-  reg [OUT_W-1:0] pair_c_q;
-  reg [OUT_W-1:0] pair_o_q;
-  wire [E_W-1:0] csum_out = clamp_out({{(E_W - CSUM_W) {csum_q[CSUM_W-1]}}, csum_q});
-  wire [E_W-1:0] o_out = clamp_out({o_q[O_W-1], o_q});
+  reg  [OUT_W-1:0] pair_c_q;
+  reg  [OUT_W-1:0] pair_o_q;
+  wire [  E_W-1:0] csum_out = clamp_out({{(E_W - CSUM_W) {csum_q[CSUM_W-1]}}, csum_q});
+  wire [  E_W-1:0] o_out = clamp_out({o_q[O_W-1], o_q});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,7 +313,7 @@ module bvr_pwrest_offs #(
 
   wire unused_bits = &{1'b0, x_neg[X_W-1], csum_out[E_W-1:OUT_W], o_out[E_W-1:OUT_W]};
 
-  assign flag_o   = flag_q;
+  assign flag_o = flag_q;
   generate
     if (RAILS > 1) begin : g_offs_two
       assign offs_o = coef_q;

@@ -254,29 +254,36 @@ module bvr_pwrest_stat #(
   // ===========================================================================
   // Pooled sum, pair difference and look factor
   // ===========================================================================
-  reg  [      S_W-1:0] s_q;
-  reg  [      N_W-1:0] n_q;
-  reg  [      N_W-1:0] j_q;
-  reg  [      S_W-1:0] s_one_q;
-  reg  [      N_W-1:0] n_one_q;
-  reg  [      S_W-1:0] s_new_q;
-  reg  [      N_W-1:0] n_new_q;
-  reg  [  S_MAG_W-1:0] s_mag_q;
-  reg  [      D_W-1:0] d_full_q;
-  reg  [  TRUNC_W-1:0] d_new_q;
-  reg  [    MAG_W-1:0] d_mag_q;
-  reg  [     KT_W-1:0] kt_q;
-  wire [      S_W-1:0] s_one = s_q + {{(S_W - TRUNC_W) {dp_held_q[TRUNC_W-1]}}, dp_held_q};
-  wire [      S_W-1:0] s_two = s_one_q + {{(S_W - TRUNC_W) {dp_t_q[TRUNC_W-1]}}, dp_t_q};
-  wire [      S_W-1:0] s_pool = (n_one_q != N_MAX) ? s_two : s_one_q;
-  wire [      S_W-1:0] s_neg = -s_pool;
-  wire [      D_W-1:0] d_sat = ($signed(d_full_q) > $signed(D_MAX)) ? D_MAX :
-      ($signed(d_full_q) < $signed(D_MIN)) ? D_MIN : d_full_q;
-  wire [      D_W-1:0] d_neg = -d_sat;
-  wire [    MAG_W-1:0] d_mag = d_sat[D_W-1] ? d_neg[MAG_W-1:0] : d_sat[MAG_W-1:0];
-  wire [      N_W-1:0] j_next = (j_q != J_MAX) ? j_q + 1'b1 : j_q;
-  wire [      N_W-1:0] pairs = (pairs_i == 4'd0) ? 5'd1 : {1'b0, pairs_i};
-  wire [      N_W-1:0] look_ahead = j_next - pairs;
+  reg [S_W-1:0] s_q;
+  reg [N_W-1:0] n_q;
+  reg [N_W-1:0] j_q;
+  reg [S_W-1:0] s_one_q;
+  reg [N_W-1:0] n_one_q;
+  reg [S_W-1:0] s_new_q;
+  reg [N_W-1:0] n_new_q;
+  reg [S_MAG_W-1:0] s_mag_q;
+  reg [D_W-1:0] d_full_q;
+  reg [TRUNC_W-1:0] d_new_q;
+  reg [MAG_W-1:0] d_mag_q;
+  reg [KT_W-1:0] kt_q;
+  wire [S_W-1:0] s_one = s_q + {{(S_W - TRUNC_W) {dp_held_q[TRUNC_W-1]}}, dp_held_q};
+  wire [S_W-1:0] s_two = s_one_q + {{(S_W - TRUNC_W) {dp_t_q[TRUNC_W-1]}}, dp_t_q};
+  wire [S_W-1:0] s_pool = (n_one_q != N_MAX) ? s_two : s_one_q;
+  wire [S_W-1:0] s_neg = -s_pool;
+  wire [D_W-1:0] d_sat = ($signed(
+      d_full_q
+  ) > $signed(
+      D_MAX
+  )) ? D_MAX : ($signed(
+      d_full_q
+  ) < $signed(
+      D_MIN
+  )) ? D_MIN : d_full_q;
+  wire [D_W-1:0] d_neg = -d_sat;
+  wire [MAG_W-1:0] d_mag = d_sat[D_W-1] ? d_neg[MAG_W-1:0] : d_sat[MAG_W-1:0];
+  wire [N_W-1:0] j_next = (j_q != J_MAX) ? j_q + 1'b1 : j_q;
+  wire [N_W-1:0] pairs = (pairs_i == 4'd0) ? 5'd1 : {1'b0, pairs_i};
+  wire [N_W-1:0] look_ahead = j_next - pairs;
   wire [LOOK_IDX_W-1:0] look_index = (j_next <= pairs) ? {LOOK_IDX_W{1'b0}} :
       (look_ahead > {1'b0, LOOK_LAST}) ? LOOK_LAST : look_ahead[LOOK_IDX_W-1:0];
   wire [BVR_LOOK_W-1:0] look = BVR_LOOK_K[look_index*BVR_LOOK_W+:BVR_LOOK_W];
@@ -316,12 +323,12 @@ module bvr_pwrest_stat #(
   // ---------------------------------------------------------------------------
   // Until the first clean pair after reset or a load, the variances read as
   // the register value, which avoids a reset value taken from an input.
-  reg  [   VAR_W-1:0] var_q;
-  reg                 var_set_q;
-  reg  [   VAR_W-1:0] var_d_q;
-  reg                 var_d_set_q;
-  wire [   VAR_W-1:0] var_now;
-  wire [   VAR_W-1:0] var_d_now;
+  reg  [VAR_W-1:0] var_q;
+  reg              var_set_q;
+  reg  [VAR_W-1:0] var_d_q;
+  reg              var_d_set_q;
+  wire [VAR_W-1:0] var_now;
+  wire [VAR_W-1:0] var_d_now;
 
   assign var_now   = var_set_q ? var_q : {{(VAR_W - 32) {1'b0}}, var_init_i};
   assign var_d_now = var_d_set_q ? var_d_q : {{(VAR_W - 32) {1'b0}}, var_init_i};
@@ -343,12 +350,12 @@ module bvr_pwrest_stat #(
   reg  [M2_B_W-1:0] m2_b;
   wire [M2_P_W-1:0] m2_prod;
   wire              m2_done;
-  reg  [ NKT2_W-1:0] nkt2_q;
-  reg  [  VAR_W-1:0] vmax_q;
+  reg  [NKT2_W-1:0] nkt2_q;
+  reg  [ VAR_W-1:0] vmax_q;
   reg  [ KT2_W-1:0] kt2_q;
-  reg  [   SQ_W-1:0] d2_q;
-  reg  [   S2_W-1:0] s2_q;
-  reg  [   KV_W-1:0] kv_q;
+  reg  [  SQ_W-1:0] d2_q;
+  reg  [  S2_W-1:0] s2_q;
+  reg  [  KV_W-1:0] kv_q;
   reg  [       2:0] post_q;
   reg               kv_vld_q;
 
@@ -579,15 +586,15 @@ module bvr_pwrest_stat #(
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  reg                verdict_vld_q;
-  reg  [        1:0] verdict_q;
-  reg                flag_out_q;
-  reg                pair_q;
-  reg                pair_flag_q;
-  reg  [TRUNC_W-1:0] dp_status_q;
-  reg  [TRUNC_W-1:0] z_status_q;
-  reg  [       31:0] contrast_q;
-  wire               s_zero = (s_new_q == {S_W{1'b0}});
+  reg verdict_vld_q;
+  reg [1:0] verdict_q;
+  reg flag_out_q;
+  reg pair_q;
+  reg pair_flag_q;
+  reg [TRUNC_W-1:0] dp_status_q;
+  reg [TRUNC_W-1:0] z_status_q;
+  reg [31:0] contrast_q;
+  wire s_zero = (s_new_q == {S_W{1'b0}});
 
   wire unused_bits = &{1'b0, m1_prod[M1_P_W-1:KV_W], m2_prod[M2_P_W-1:SQ_W], s_neg[S_W-1],
       vstep[VDIFF_W-1:VAR_W], vdstep[VDDIFF_W-1:TARGET_W], d2_five[0],
