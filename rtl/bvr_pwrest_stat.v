@@ -80,8 +80,8 @@ module bvr_pwrest_stat #(
   localparam integer KV_W = NKT2_W + VAR_W;
   localparam integer AGE_W = 7;
 
-  // The result leaves at a fixed distance from the boundary that ends W4:
-  // 8 cycles of close pipeline and load contrast, then this many of steps.
+  // Steps count from the cycle after the start, which comes 5 cycles after
+  // the boundary that ends W4, and the result shows one cycle after finish.
   localparam integer DONE_CYCLES = BVR_PE_RESULT_LAT - 7;
   localparam [AGE_W-1:0] FINISH_AGE = DONE_CYCLES[AGE_W-1:0];
 
