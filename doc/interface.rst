@@ -973,55 +973,65 @@ coefficient, and its noise would otherwise move ``O`` of the next
 common-mode pair by many times the pair limit.
 
 The reset values below were derived from the six-phase convergence tests at
-20 A and 60 A against the plant model (0.8 V, ``W`` = 256, ``G`` = 8, 3 LSB
-rms noise on the input current, from the power-on dead times), with ``C`` and
-``delta`` recorded for every group.
+20 A (seeds 61 and 63) and 60 A (seeds 62 and 64) against the plant model
+(0.8 V, ``W`` = 256, ``G`` = 8, 3 LSB rms noise on the input current, from the
+power-on dead times), with ``C`` and ``delta`` recorded for every group. The
+runs gave 114 pairs, 63 of them common-mode pairs (``|x|`` of 192 ticks or more).
 
 =========================  ==============  ==================================
 Value                      Reset           Meaning
 =========================  ==============  ==================================
-LH coefficient, each rail  -352 (0xFEA0)   -0.1375 mW per tick of ``x``
-HL coefficient, each rail  544 (0x0220)    0.2125 mW per tick of ``x``
-``OFFS_SHIFT``             2               Learning step of 3/16 at the reset
+LH coefficient, each rail  -268 (0xFEF4)   -0.105 mW per tick of ``x``
+HL coefficient, each rail  490 (0x01EA)    0.191 mW per tick of ``x``
+``OFFS_SHIFT``             3               Learning step of 3/32 at the reset
                                            window and every common-mode step
-``PAIR_LIMIT``             2,000           200 mW of ``(C1 + C2) / 2W``
+``PAIR_LIMIT``             2,500           250 mW of ``(C1 + C2) / 2W``
 =========================  ==============  ==================================
 
-The offset has opposite signs on the two edge types. At 20 A a common-mode
-step that shortens LH by 16 ticks from 205 raises ``(C1 + C2) / 2W`` by 119
-and 128 mW, and one that shortens HL lowers it by 83 and 76 mW. It also
-depends on the operating point. Per tick it is largest on the first 16-tick
-steps from 205 ticks (coefficients of about -1,650 on LH and 1,060 on HL at
-20 A) and two to six times smaller on the larger steps below 173 ticks, it
-changes sign on LH close to the optimum, and at 60 A it is mostly below the
-noise. One coefficient per edge type therefore has to
-follow the dead times as the decisions move them, and its reset value only
-has to start it near the offset at both loads. Each reset value is the mean,
-with the two loads weighted equally, of the coefficients measured on the
-common-mode pairs of its edge type (LH -755 at 20 A and 38 at 60 A, HL 632
-and 437), so the first pairs at either load start about equally far from it.
+At 20 A the offset has opposite signs on the two edge types. The first
+common-mode pairs, which shorten every edge by 16 ticks from 205, raise
+``(C1 + C2) / 2W`` by 83 to 128 mW on LH and lower it by 66 to 83 mW on HL.
+The offset is far from linear in the dead time. Per tick it changes by
+several times from one step to the next and on LH it changes sign between
+some neighbouring steps, and at 60 A it is mostly below the noise. One
+coefficient per edge type therefore has to follow the dead times as the
+decisions move them, and its reset value only has to start it near the offset
+at both loads. Each reset value is the mean, with the two loads weighted
+equally, of the coefficients measured on the common-mode pairs of its edge
+type: LH -413 at 20 A (19 pairs) and -123 at 60 A (16 pairs), HL 599 (12
+pairs) and 380 (16 pairs).
 
 At a steady load ``C`` carries the noise of the phase-current readings. Over
 the trim pairs of the same runs, whose reading offset is small,
-``(C1 + C2) / 2W`` has a standard deviation of 19 mW at 20 A and 28 mW at
-60 A. Replaying the recorded pairs through the learning rule from the reset
-values gives a largest ``|C1 + C2 - O| / 2W`` of 153 mW at 20 A and 107 mW at
-60 A with ``OFFS_SHIFT`` = 2 (145 and 117 mW with 1, 155 and 107 mW with 3),
-with a root mean square of 49 and 47 mW. The largest residuals come from
-pairs whose dead times have moved far since the coefficient last learned,
-not from the noise. ``PAIR_LIMIT`` is set above every replayed pair, so a
+``(C1 + C2) / 2W`` has a standard deviation of 20 mW at 20 A and 33 mW at
+60 A. Replaying the recorded pairs of each run through the learning rule from
+the reset values gives the largest ``|C1 + C2 - O| / 2W`` below.
+
+==============  ========  ========  ========  ========
+``OFFS_SHIFT``  20 A, 61  20 A, 63  60 A, 62  60 A, 64
+==============  ========  ========  ========  ========
+1               145 mW    239 mW    113 mW    152 mW
+2               152 mW    189 mW    98 mW     141 mW
+3               154 mW    160 mW    95 mW     147 mW
+==============  ========  ========  ========  ========
+
+With ``OFFS_SHIFT`` = 3 the root mean square is 44 to 70 mW. The largest
+residuals come from pairs whose dead times have moved far since the
+coefficient last learned, and a larger shift averages the step-to-step
+scatter of the offset better than it loses by following it more slowly.
+``PAIR_LIMIT`` lies 1.5 times above the largest replayed pair, so a
 common-mode step of up to 64 ticks at a steady load does not trip it, and
 well under the contrast of a load that turns round inside a group (about
 800 mW) or toggles near the window rate (up to 2 W).
 
-With ``OFFS_SHIFT`` = 2 and ``W`` = 256, one learning step removes 3/16 of
+With ``OFFS_SHIFT`` = 3 and ``W`` = 256, one learning step removes 3/32 of
 the coefficient's error at the common-mode steps of 16, 32 and 64 ticks
-(``x`` of 192, 384 and 768). From the reset values the first common-mode
-pairs start about 100 mW (LH) and 40 mW (HL) from the offset measured at
-20 A, and about 100 mW (LH) and 20 mW (HL) from the one at 60 A, all under the
-pair limit. At a steady operating point the error falls below 10 mW, half the
-steady-load noise of a pair, after about 11 LH and 7 HL pairs at 20 A and
-10 LH and 2 HL pairs at 60 A.
+(``x`` of 192, 384 and 768), so the error halves in 7 pairs. The first
+common-mode pairs start from the reset values about 90 mW (LH) and 38 mW
+(HL) from the offset measured there at 20 A, and about 75 mW (LH) and 14 mW
+(HL) at 60 A, all under the pair limit. At a steady operating point the error
+falls below 10 mW, half the steady-load noise of a pair, after about 23 LH and
+14 HL pairs at 20 A and 21 LH and 4 HL pairs at 60 A.
 
 11. Dead-Time Optimizer
 =======================

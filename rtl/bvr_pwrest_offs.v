@@ -57,8 +57,8 @@ module bvr_pwrest_offs #(
   localparam integer FRAC_ADJ = COEF_FRAC - 6;
 
   // Reset coefficients in 0.1 mW per tick of x, 8 fractional bits
-  localparam [COEF_W-1:0] OFFS_RESET_LH = 16'hFEA0;
-  localparam [COEF_W-1:0] OFFS_RESET_HL = 16'h0220;
+  localparam [COEF_W-1:0] OFFS_RESET_LH = 16'hFEF4;
+  localparam [COEF_W-1:0] OFFS_RESET_HL = 16'h01EA;
 
   localparam [COEF_W-1:0] COEF_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
   localparam [COEF_W-1:0] COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
