@@ -976,7 +976,9 @@ The reset values below were derived from the six-phase convergence tests at
 20 A (seeds 61 and 63) and 60 A (seeds 62 and 64) against the plant model
 (0.8 V, ``W`` = 256, ``G`` = 8, 3 LSB rms noise on the input current, from the
 power-on dead times), with ``C`` and ``delta`` recorded for every group. The
-runs gave 114 pairs, 63 of them common-mode pairs (``|x|`` of 192 ticks or more).
+runs gave 142 pairs, 65 of them common-mode pairs (``|x|`` of 192 ticks or
+more). The 20 A run of seed 63 reached its wall-clock limit after 81 groups,
+and its pairs up to there are included.
 
 =========================  ==============  ==================================
 Value                      Reset           Meaning
@@ -998,14 +1000,15 @@ coefficient per edge type therefore has to follow the dead times as the
 decisions move them, and its reset value only has to start it near the offset
 at both loads. Each reset value is the mean, with the two loads weighted
 equally, of the coefficients measured on the common-mode pairs of its edge
-type: LH -413 at 20 A (19 pairs) and -123 at 60 A (16 pairs), HL 599 (12
+type: LH -413 at 20 A (21 pairs) and -123 at 60 A (16 pairs), HL 599 (12
 pairs) and 380 (16 pairs).
 
 At a steady load ``C`` carries the noise of the phase-current readings. Over
 the trim pairs of the same runs, whose reading offset is small,
-``(C1 + C2) / 2W`` has a standard deviation of 20 mW at 20 A and 33 mW at
-60 A. Replaying the recorded pairs of each run through the learning rule from
-the reset values gives the largest ``|C1 + C2 - O| / 2W`` below.
+``(C1 + C2) / 2W`` has a standard deviation of 20 mW at 20 A (34 pairs) and
+32 mW at 60 A (32 pairs). Replaying the recorded pairs of each run through
+the learning rule from the reset values gives the largest
+``|C1 + C2 - O| / 2W`` below.
 
 ==============  ========  ========  ========  ========
 ``OFFS_SHIFT``  20 A, 61  20 A, 63  60 A, 62  60 A, 64
@@ -1015,7 +1018,7 @@ the reset values gives the largest ``|C1 + C2 - O| / 2W`` below.
 3               154 mW    160 mW    95 mW     147 mW
 ==============  ========  ========  ========  ========
 
-With ``OFFS_SHIFT`` = 3 the root mean square is 44 to 70 mW. The largest
+With ``OFFS_SHIFT`` = 3 the root mean square is 44 to 59 mW. The largest
 residuals come from pairs whose dead times have moved far since the
 coefficient last learned, and a larger shift averages the step-to-step
 scatter of the offset better than it loses by following it more slowly.
@@ -1030,8 +1033,8 @@ the coefficient's error at the common-mode steps of 16, 32 and 64 ticks
 common-mode pairs start from the reset values about 90 mW (LH) and 38 mW
 (HL) from the offset measured there at 20 A, and about 75 mW (LH) and 14 mW
 (HL) at 60 A, all under the pair limit. At a steady operating point the error
-falls below 10 mW, half the steady-load noise of a pair, after about 23 LH and
-14 HL pairs at 20 A and 21 LH and 4 HL pairs at 60 A.
+falls below 10 mW, half the steady-load noise of a pair at 20 A, after about
+23 LH and 14 HL pairs at 20 A and 21 LH and 4 HL pairs at 60 A.
 
 11. Dead-Time Optimizer
 =======================
