@@ -1204,7 +1204,7 @@ module bvr_opt_ref #(
     logic signed [127:0] rhs;
     longint              k;
     k   = longint'(pe_cfg_live[31:24]) * longint'(look_factor(looks));
-    lhs = 128'sd5 * 128'(pooled_sum) * 128'(pooled_sum) * 128'sd256 * 128'sd256;
+    lhs = 128'sd5 * 128'(pooled_sum) * 128'(pooled_sum) * 128'sd256 * (128'sd1 <<< (2 * LookFrac));
     rhs = 128'(pooled_n) * 128'(k) * 128'(k) * 128'(vmax);
     if (pooled_sum < 0 && lhs > rhs) return VerdictB;
     if (pooled_sum > 0 && lhs > rhs) return VerdictA;
