@@ -948,7 +948,11 @@ module bvr_opt_ref #(
     if (RAILS == 2) serve_rail = 1 - r;
   endfunction
 
-  // Side band of a start: edge type and summed B - A of the group
+  // Side band of a start: edge type and summed B - A of the group. The sum
+  // is taken at the decision's first start and every later group repeats it,
+  // even when a phase has been shed since.
+  int dec_delta;
+
   function automatic int group_type(input int code);
     if (code == GroupLh) return 0;
     if (code == GroupHl) return 1;
@@ -1322,7 +1326,7 @@ module bvr_opt_ref #(
       pend_z     = z;
       pend_c     = shift_contrast;
     end else if (!flag && pend_valid) begin
-      x            = 2 * longint'(group_delta());
+      x            = 2 * longint'(dec_delta);
       offset       = (offs[cur_rail][group_type(cur_code)] * x * (longint'(pe_cfg_live[4:0]) + 1)) >>> 2;
       pair_state   = pair_test(offset, w);
       pair_flag    = (pair_state == 2) || (pair_state == 1 && design_pair_flag);
@@ -1698,6 +1702,7 @@ module bvr_opt_ref #(
     var_d                = longint'(BVR_RESET_PE_VAR_INIT);
     last_d               = 0;
     shown_pair_c         = 0;
+    dec_delta            = 0;
     shown_pair_o         = 0;
     for (int r = 0; r < 2; r++)
       for (int t = 0; t < 2; t++) offs[r][t] = (r < RAILS) ? OffsReset[t] : 0;
@@ -1991,13 +1996,14 @@ module bvr_opt_ref #(
           if (bvr_opt_group_first == dec_started)
             mismatch($sformatf("group %s start marked first %0d, expected %0d", group_name(cur_code),
                                bvr_opt_group_first, !dec_started));
+          if (!dec_started) dec_delta = group_delta();
           side_checked++;
           if (int'(bvr_opt_group_rail) != cur_rail || int'(bvr_opt_group_type) != group_type(cur_code) ||
-              int'($signed(bvr_opt_group_delta)) != group_delta())
+              int'($signed(bvr_opt_group_delta)) != dec_delta)
             mismatch($sformatf("group %s start side band rail %0d type %0d delta %0d, expected %0d %0d %0d",
                                group_name(cur_code), bvr_opt_group_rail, bvr_opt_group_type,
                                $signed(bvr_opt_group_delta), cur_rail, group_type(cur_code),
-                               group_delta()));
+                               dec_delta));
           if (bvr_opt_group_first) shown_sum = 0;
           dec_started = 1'b1;
           if (trace)
