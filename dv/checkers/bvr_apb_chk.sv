@@ -125,7 +125,8 @@ module bvr_apb_chk #(
   function automatic bit map_read_only(input logic [11:0] addr);
     logic [11:0] offset;
     offset = addr & 12'h03F;
-    return addr inside {12'h000, 12'h004, 12'h00C, 12'h0C4, 12'h0C8} ||
+    return addr inside {12'h000, 12'h004, 12'h00C, 12'h0C4, 12'h0C8, 12'h0D0} ||
+        (RAILS == 2 && addr == 12'h0D4) || (addr >= 12'h0D8 && addr <= 12'h0E8) ||
         (addr >= 12'h098 && addr <= 12'h0B8) ||
         (addr >= 12'h100 && addr < 12'h100 + 12'(64 * RAILS) &&
          offset inside {12'h028, 12'h02C}) ||
@@ -139,7 +140,7 @@ module bvr_apb_chk #(
     return addr inside {12'h008, 12'h010, 12'h014, 12'h018, 12'h020, 12'h024, 12'h028,
                         12'h02C, 12'h030, 12'h034, 12'h038, 12'h03C, 12'h044, 12'h048,
                         12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h094, 12'h0BC,
-                        12'h0C0} ||
+                        12'h0C0, 12'h0CC} ||
         (RAILS == 2 && addr == 12'h01C) ||
         (addr >= 12'h100 && addr < 12'h100 + 12'(64 * RAILS) && offset <= 12'h024) ||
         channel_mapped(12'h180, addr) || channel_mapped(12'h1C0, addr) ||

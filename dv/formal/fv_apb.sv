@@ -41,7 +41,9 @@ module fv_apb #(
         default: ;
       endcase
       if (addr >= 12'h098 && addr <= 12'h0B8) map_read_only = 1'b1;
-      if (addr == 12'h0C4 || addr == 12'h0C8) map_read_only = 1'b1;
+      if (addr == 12'h0C4 || addr == 12'h0C8 || addr == 12'h0D0) map_read_only = 1'b1;
+      if (addr == 12'h0D4 && RAILS == 2) map_read_only = 1'b1;
+      if (addr >= 12'h0D8 && addr <= 12'h0E8) map_read_only = 1'b1;
       if (addr >= 12'h100 && addr < 12'h100 + 12'h040 * RAILS &&
           (rail_offset == 12'h028 || rail_offset == 12'h02C))
         map_read_only = 1'b1;
@@ -59,7 +61,7 @@ module fv_apb #(
       case (addr)
         12'h008, 12'h010, 12'h014, 12'h018, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030,
         12'h034, 12'h038, 12'h03C, 12'h044, 12'h048, 12'h080, 12'h084, 12'h088, 12'h08C,
-        12'h090, 12'h094, 12'h0BC, 12'h0C0:
+        12'h090, 12'h094, 12'h0BC, 12'h0C0, 12'h0CC:
         map_writable = 1'b1;
         12'h01C: map_writable = (RAILS == 2);
         default: ;
