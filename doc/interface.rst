@@ -856,7 +856,11 @@ the table counts from the boundary that starts W1's settle to the boundary
 that ends W4, settle periods included and lead-in excluded. It is also flagged
 when a rail was in REGULATE in the boundary cycle that begins the group and is
 not in REGULATE in the boundary cycle that ends W4, and when its load contrast
-exceeds the limit below.
+exceeds the limit below. A group is also flagged when a boundary that applies B
+finds the optimizer's hold standing (section 11.2): a window flagged and not
+yet followed by a clean report, the monitor window dropped at the group's
+begin included. The optimizer withholds B there, so such a group can have
+four clean windows and still measure nothing but A.
 
 The load contrast is
 

@@ -471,6 +471,18 @@ module bvr_pwrest #(
   wire [      LOAD_W-1:0] limit_pos;
   wire [      LOAD_W-1:0] limit_neg;
 
+  // Optimizer hold, rebuilt from the same window reports. A boundary that
+  // applies B while the hold stands finds B withheld, so the group is flagged
+  // even when every one of its own windows is clean.
+  reg  hold_q;
+  wire b_held = apply_b & (hold_q | flag_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_q <= 1'b0;
+    else if (flag_q || (done_q && done_flag_q)) hold_q <= 1'b1;
+    else if (done_q) hold_q <= 1'b0;
+  end
+
   assign limit_pos = {{(LOAD_W - LIMIT_W) {1'b0}}, limit_q};
   assign limit_neg = -limit_pos;
 
@@ -524,9 +536,9 @@ module bvr_pwrest #(
       // Stage 3: report the window
       done_q   <= c2_vld_q & ~abort;
       if (c2_vld_q) done_flag_q <= c2_flag_q | (c2_cmp_q & (|over));
-      if (group_begin) group_flag_q <= 1'b0;
-      else if (c2_vld_q && c2_group_q)
-        group_flag_q <= group_flag_q | c2_flag_q | (c2_cmp_q & (|over));
+      if (group_begin) group_flag_q <= b_held;
+      else group_flag_q <= group_flag_q | b_held |
+                           (c2_vld_q & c2_group_q & (c2_flag_q | (c2_cmp_q & (|over))));
 
       // Rails regulating at the group's start and its end
       if (group_begin) reg_start_q <= regulate;
