@@ -457,6 +457,8 @@ bit     two_opt_on;
 // (shoot-through input, error outside ERR_BAND in REGULATE, state or phase-count
 // change). Sources are taken from 32 cycles before the window opened, because
 // the flag and error inputs reach the estimator a few cycles after the port.
+// The window already open when the monitor starts is not counted, because its
+// span and the window its load test compares it with began unobserved.
 task automatic two_opt_monitor();
   localparam longint SOURCE_SLACK = 32;
   logic [47:0] lh_q;
@@ -485,7 +487,7 @@ task automatic two_opt_monitor();
   end
   lh_q      = u_dut.bvr_opt_dt_lh;
   hl_q      = u_dut.bvr_opt_dt_hl;
-  opened_at = cycle_count;
+  opened_at = -1;
   source_at = -1;
   fork
     while (two_opt_on) begin
@@ -510,7 +512,7 @@ task automatic two_opt_monitor();
         if (u_dut.bvr_pe_group_flag) two_opt_flagged++;
         else two_opt_clean++;
       end
-      if (u_dut.bvr_pe_win_done) begin
+      if (u_dut.bvr_pe_win_done && opened_at >= 0) begin
         if (u_dut.bvr_pe_win_flag) begin
           two_opt_win_flag++;
           if (source_at < opened_at - SOURCE_SLACK) begin
@@ -519,8 +521,8 @@ task automatic two_opt_monitor();
                      opened_at);
           end
         end else two_opt_win_clean++;
-        opened_at = cycle_count;
       end
+      if (u_dut.bvr_pe_win_done) opened_at = cycle_count;
 
       // Dead-time moves
       for (int p = 0; p < 6; p++) begin

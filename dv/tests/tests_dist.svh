@@ -370,8 +370,10 @@ end
 // -----------------------------------------------------------------------------
 // Group watch
 // -----------------------------------------------------------------------------
-// Store moves and verdicts are logged every cycle. A move outside a group is
-// the B setting of a new group unless it follows a verdict (an accept).
+// Store moves, group begins and verdicts are logged every cycle. A move
+// outside a group is the B setting of a new group unless it follows a verdict
+// (an accept). The group is placed at the estimator's last begin, because a B
+// withheld by the optimizer's hold can first appear at W4's settle.
 typedef struct {
   longint      cycle;
   int          period;
@@ -385,17 +387,36 @@ typedef struct {
   longint     cycle;
   int         period;
   logic [1:0] code;
+  bit         flag;
 } dist_verdict_t;
+
+typedef struct {
+  longint cycle;
+  int     period;
+  bit     order;
+} dist_begin_t;
 
 dist_move_t    dist_moves[$];
 dist_verdict_t dist_verdicts[$];
+dist_begin_t   dist_begins[$];
 logic [47:0]   dist_lh_q;
 logic [47:0]   dist_hl_q;
+bit            dist_begin_q;
 
+// A begin is logged one cycle late, once the period count has moved on at
+// the boundary that begins the group.
 always @(posedge clk) begin
   dist_move_t    move;
   dist_verdict_t verdict;
+  dist_begin_t   group_begin;
   if (rst_n === 1'b1) begin
+    if (dist_begin_q) begin
+      group_begin.cycle  = cycle_count;
+      group_begin.period = dist_period;
+      group_begin.order  = u_dut.bvr_pe_order;
+      dist_begins.push_back(group_begin);
+    end
+    dist_begin_q = u_dut.bvr_pe_group_begin === 1'b1;
     if (u_dut.bvr_opt_dt_lh !== dist_lh_q || u_dut.bvr_opt_dt_hl !== dist_hl_q) begin
       move.cycle  = cycle_count;
       move.period = dist_period;
@@ -409,8 +430,11 @@ always @(posedge clk) begin
       verdict.cycle  = cycle_count;
       verdict.period = dist_period;
       verdict.code   = u_dut.bvr_pe_verdict;
+      verdict.flag   = u_dut.bvr_pe_group_flag;
       dist_verdicts.push_back(verdict);
     end
+  end else begin
+    dist_begin_q = 1'b0;
   end
   dist_lh_q = u_dut.bvr_opt_dt_lh;
   dist_hl_q = u_dut.bvr_opt_dt_hl;
@@ -461,6 +485,20 @@ bit          dist_last_flagged;
 logic [1:0]  dist_last_code;
 int          dist_early_period;
 int          dist_last_g0;
+int          dist_begin_period;
+bit          dist_begin_order;
+bit          dist_b_late;
+int          dist_b_late_count;
+int          dist_b_withheld;
+
+// Last group begin at or before a cycle
+function automatic void dist_take_begin(longint cycle);
+  while (dist_begins.size() > 0 && dist_begins[0].cycle <= cycle) begin
+    dist_begin_period = dist_begins[0].period;
+    dist_begin_order  = dist_begins[0].order;
+    void'(dist_begins.pop_front());
+  end
+endfunction
 
 task automatic dist_watch_clear();
   dist_in_group            = 1'b0;
@@ -480,8 +518,13 @@ task automatic dist_watch_clear();
   dist_margin_min          = 1 << 20;
   dist_dt_count            = 0;
   dist_dt_low              = 0;
+  dist_b_late              = 1'b0;
+  dist_b_late_count        = 0;
+  dist_b_withheld          = 0;
+  dist_begin_period        = -1;
   dist_moves.delete();
   dist_verdicts.delete();
+  dist_begins.delete();
 endtask
 
 // Boundaries inside a group at which the group's edges may move: to B and
@@ -497,7 +540,6 @@ endfunction
 
 task automatic dist_on_move(dist_move_t move);
   logic [11:0] changed;
-  logic [31:0] data;
   bit          to_b;
   changed = dist_diff(move.old_lh, move.old_hl, move.new_lh, move.new_hl);
 
@@ -538,15 +580,22 @@ task automatic dist_on_move(dist_move_t move);
     return;
   end
 
-  // B setting of a new group. The order read back places the group's first
-  // settle, and every later move of the group is checked against it.
-  apb_read(BVR_REG_PE_STATUS, data);
-  dist_order     = data[5];
+  // B setting of a new group, placed at the last group begin. B first seen
+  // at W4's settle of a B-A-A-B group was withheld at W1's, which ran at A.
+  dist_take_begin(move.cycle);
+  tb_check(dist_begin_period >= 0,
+           $sformatf("B setting in period %0d with no group begin", move.period));
+  dist_order     = dist_begin_order;
   dist_in_group  = 1'b1;
   dist_groups++;
   dist_b_applies++;
   dist_tb        = move.period;
-  dist_g0        = dist_order ? move.period : move.period - (dist_g + dist_w);
+  dist_g0        = dist_begin_period;
+  dist_b_late    = dist_order && move.period == dist_g0 + 3 * (dist_g + dist_w);
+  if (dist_b_late) dist_b_late_count++;
+  tb_check(move.period == (dist_order ? dist_g0 : dist_g0 + dist_g + dist_w) || dist_b_late,
+           $sformatf("B setting in period %0d of the %s group that began in period %0d",
+                     move.period - dist_g0, dist_order ? "B-A-A-B" : "A-B-B-A", dist_g0));
   dist_last_g0   = dist_g0;
   dist_members   = changed;
   dist_skip_mask = '0;
@@ -554,9 +603,9 @@ task automatic dist_on_move(dist_move_t move);
   dist_a_hl      = move.old_hl;
   dist_b_lh      = move.new_lh;
   dist_b_hl      = move.new_hl;
-  $display("[%0d] dist: group %s, B in period %0d, edges %03h, first settle in period %0d, LH %h to %h, HL %h to %h",
+  $display("[%0d] dist: group %s, B in period %0d, edges %03h, first settle in period %0d, LH %h to %h, HL %h to %h%s",
            cycle_count, dist_order ? "B-A-A-B" : "A-B-B-A", dist_tb, dist_members, dist_g0,
-           dist_a_lh, dist_b_lh, dist_a_hl, dist_b_hl);
+           dist_a_lh, dist_b_lh, dist_a_hl, dist_b_hl, dist_b_late ? ", withheld at W1" : "");
   if (dist_retry_pend) begin
     dist_retries++;
     for (int e = 0; e < 12; e++) begin
@@ -585,13 +634,19 @@ task automatic dist_on_verdict(dist_verdict_t verdict);
 
   dist_last_code    = verdict.code;
   dist_last_flagged = 1'b0;
-  // A group frozen before B1 never applies B and must end without a
-  // decision
+  // A group whose B the optimizer's hold withheld ran at A throughout, so it
+  // must be flagged and give no decision.
   if (!dist_in_group) begin
-    $display("[%0d] dist: verdict %0d in period %0d with no B setting seen", cycle_count,
-             verdict.code, verdict.period);
+    dist_take_begin(verdict.cycle);
+    dist_b_withheld++;
+    $display("[%0d] dist: verdict %0d, flag %0d in period %0d with no B setting seen, group from period %0d",
+             cycle_count, verdict.code, verdict.flag, verdict.period, dist_begin_period);
     tb_check(verdict.code == 2'd0,
              $sformatf("verdict %0d from a group that never applied B", verdict.code));
+    tb_check(verdict.flag,
+             $sformatf("group from period %0d never applied B and is reported clean",
+                       dist_begin_period));
+    dist_last_flagged = verdict.flag;
     dist_verdict_count++;
     return;
   end
@@ -609,6 +664,12 @@ task automatic dist_on_verdict(dist_verdict_t verdict);
       $display("[%0d] dist: group from period %0d, window %0d flagged (%s)", cycle_count, g0, k,
                why);
     end
+  end
+  if (dist_b_late) begin
+    flagged = 1'b1;
+    $display("[%0d] dist: group from period %0d ran W1 at A, B withheld", cycle_count, g0);
+    tb_check(verdict.flag,
+             $sformatf("group from period %0d ran W1 at A and is reported clean", g0));
   end
 
   // At the verdict every edge of the group is back at A
@@ -1361,6 +1422,62 @@ task automatic test_opt_outlier_burst();
   check_no_fault(0, "outlier burst");
 endtask
 
+// A phase count change in a group's lead-in flags a window outside the group,
+// so the optimizer's hold is still set at the group's first B boundary while
+// every window of the group stays clean. B is withheld there, and the group
+// must come out flagged and run again. Both orders are held once, and the
+// other groups run undisturbed.
+task automatic test_opt_lead_hold();
+  localparam real AMPS   = 30.0;
+  localparam int  GROUPS = 10;
+  int     verdicts;
+  int     held;
+  int     accepted;
+  bit     order;
+  bit     shed;
+  bit     [1:0] pending;
+  longint limit;
+
+  dist_start(AMPS);
+  dist_read_config();
+  dist_watch_start();
+  if (opt_ref_on()) opt_readback();
+  dist_opt_enable();
+
+  pending = 2'b11;
+  shed    = 1'b1;
+  for (int k = 0; k < GROUPS && pending != 2'b00; k++) begin
+    limit = cycle_count + 4 * longint'(dist_group_periods()) * BVR_PERIOD_CYCLES;
+    while (u_dut.bvr_pe_lead !== 1'b1) begin
+      if (cycle_count > limit) tb_fail("lead-in hold: no group start");
+      @(posedge clk);
+    end
+    accepted = dist_period;
+    order    = u_dut.bvr_pe_order;
+    verdicts = dist_verdict_count + dist_no_verdict;
+    held     = dist_b_late_count + dist_b_withheld;
+    if (pending[order]) begin
+      set_force_n(0, shed ? 5 : 0, 1'b0);
+      shed = !shed;
+      while (u_dut.bvr_pe_lead === 1'b1) @(posedge clk);
+      $display("[%0d] opt_lead_hold: order %0d accepted in period %0d, phase count change in the lead-in, group began in period %0d",
+               cycle_count, order, accepted, dist_period);
+    end
+    dist_wait_groups(verdicts + 1, 2 * dist_group_periods(), "lead-in hold");
+    if (dist_b_late_count + dist_b_withheld > held) pending[order] = 1'b0;
+  end
+  dist_watch_stop();
+  dist_summary("opt_lead_hold");
+  $display("RESULT opt_lead_hold: %0d groups with B first at W4's settle, %0d with B never applied, %0d flagged",
+           dist_b_late_count, dist_b_withheld, dist_flagged);
+  tb_check(pending == 2'b00, $sformatf("lead-in hold: no withheld B in order %b", pending));
+  check_no_fault(0, "lead-in hold");
+  if (opt_ref_on()) begin
+    opt_readback_on = 1'b0;
+    opt_check_model("opt_lead_hold");
+  end
+endtask
+
 // The load ramps up and down across whole groups at a one-tick step. Each
 // group that sits inside one ramp is compared with the dead-time effect that
 // the plant's loss model predicts, so a residue would be ramp bias.
@@ -1933,6 +2050,7 @@ endtask
   `BVR_TEST(dist_long_combined) \
   `BVR_TEST(opt_shed_b) \
   `BVR_TEST(opt_outlier_burst) \
+  `BVR_TEST(opt_lead_hold) \
   `BVR_TEST(opt_load_ramp) \
   `BVR_TEST(opt_floor_shoot) \
   `BVR_TEST(shoot_hold_p0) \
