@@ -431,6 +431,264 @@ task automatic test_cover_opt_meetings();
 endtask
 
 // -----------------------------------------------------------------------------
+// Shed from two phases to one on the six-phase rail
+// -----------------------------------------------------------------------------
+task automatic test_cover_shed_two();
+  reset_dut(8);
+  set_load(0, 4.0);
+  start_rail(0, 800);
+  wait_periods(100);
+  set_force_n(0, 2, 1'b0);
+  wait_periods(40);
+  tb_check(cover_nactive(0) == 2, $sformatf("FORCE_N = 2 gives N = %0d", cover_nactive(0)));
+  check_offsets(0, "FORCE_N = 2");
+  set_force_n(0, 1, 1'b0);
+  wait_periods(40);
+  tb_check(cover_nactive(0) == 1, $sformatf("FORCE_N = 1 after 2 gives N = %0d", cover_nactive(0)));
+  check_offsets(0, "FORCE_N = 1 after 2");
+  check_band(0, 0.8, LOOP_BAND_V, "one phase after two");
+  set_force_n(0, 0, 1'b0);
+  wait_periods(40);
+  check_offsets(0, "FORCE_N cleared after one");
+  check_no_fault(0, "shed from two to one");
+endtask
+
+// -----------------------------------------------------------------------------
+// Group results as seen at the observation points
+// -----------------------------------------------------------------------------
+int         cover_result_cnt;
+bit         cover_result_flag;
+bit         cover_result_pair;
+logic [1:0] cover_result_verdict;
+int         cover_first_starts;
+int         cover_starts;
+int         cover_aborts;
+
+initial begin
+  cover_result_cnt   = 0;
+  cover_first_starts = 0;
+  cover_starts       = 0;
+  cover_aborts       = 0;
+end
+
+always @(posedge clk) begin
+  if (rst_n === 1'b1 && u_dut.bvr_pe_verdict_vld === 1'b1) begin
+    cover_result_flag    = u_dut.bvr_pe_group_flag;
+    cover_result_pair    = u_dut.bvr_pe_pair_done;
+    cover_result_verdict = u_dut.bvr_pe_verdict;
+    cover_result_cnt++;
+  end
+  if (rst_n === 1'b1 && u_dut.bvr_opt_group_start === 1'b1) begin
+    cover_starts++;
+    if (u_dut.bvr_opt_group_first === 1'b1) cover_first_starts++;
+  end
+  if (rst_n === 1'b1 && u_dut.bvr_opt_group_abort === 1'b1) cover_aborts++;
+end
+
+// Next group result, returned in the cycle after it
+task automatic cover_next_result(int max_periods, string what);
+  int     seen;
+  longint limit;
+  seen  = cover_result_cnt;
+  limit = cycle_count + longint'(max_periods) * BVR_PERIOD_CYCLES;
+  while (cover_result_cnt == seen) begin
+    if (cycle_count > limit) tb_fail($sformatf("%s: no group result in %0d periods", what, max_periods));
+    @(posedge clk);
+  end
+  $display("[%0d] %s: group result, flag %0d, pair %0d, verdict %0d", cycle_count, what,
+           cover_result_flag, cover_result_pair, cover_result_verdict);
+endtask
+
+// Next result that completes a pair
+task automatic cover_next_pair(int max_periods, string what);
+  longint limit;
+  limit = cycle_count + longint'(max_periods) * BVR_PERIOD_CYCLES;
+  do begin
+    cover_next_result(int'((limit - cycle_count) / longint'(BVR_PERIOD_CYCLES)) + 1, what);
+  end while (!cover_result_pair);
+endtask
+
+// Rail at 0.8 V with every edge and floor written, under the reference model
+task automatic cover_opt_setup(string name, real amps, int lh, int hl);
+  int values_lh[6];
+  int values_hl[6];
+  int floors[6];
+  pool_require_model(name);
+  opt_status_clear(cycle_count);
+  dist_start(amps);
+  dist_read_config();
+  opt_readback();
+  wait_periods(OPT_START_SETTLE);
+  for (int p = 0; p < 6; p++) begin
+    values_lh[p] = lh;
+    values_hl[p] = hl;
+    floors[p]    = 0;
+  end
+  dist_set_edges(values_lh, values_hl, floors, floors);
+endtask
+
+task automatic cover_write_k(int k);
+  logic [31:0] data;
+  apb_read(BVR_REG_PE_CFG, data);
+  data[BVR_PE_K_LSB+:8] = 8'(k);
+  apb_write(BVR_REG_PE_CFG, data);
+endtask
+
+// Every edge of the common-mode groups still at its A value
+task automatic cover_check_edges(string name, int lh, int hl);
+  for (int p = 0; p < 6; p++)
+    tb_check(dist_live_of(p, 1'b0) == lh && dist_live_of(p, 1'b1) == hl,
+             $sformatf("%s: phase %0d at %0d/%0d, A is %0d/%0d", name, p, dist_live_of(p, 1'b0),
+                       dist_live_of(p, 1'b1), lh, hl));
+endtask
+
+// -----------------------------------------------------------------------------
+// A-better verdict on the last pair of a decision
+// -----------------------------------------------------------------------------
+// At 2 A every edge is zero-voltage switched with a transition of 3 to 4 ns,
+// so B at 20 ticks costs about 20 mW over A at 44 ticks, several sigma per
+// group. K at its largest value keeps the first pair inconclusive, and K is
+// restored before the second pair completes, so that pair decides.
+task automatic test_cover_a_better_last();
+  localparam real AMPS  = 2.0;
+  localparam int  VALUE = 44;
+  localparam int  STEP  = 24;
+  string       name = "cover_a_better_last";
+  logic [31:0] data;
+  int          k_reset;
+
+  cover_opt_setup(name, AMPS, VALUE, VALUE);
+  k_reset = int'(BVR_RESET_PE_CFG[BVR_PE_K_LSB+:8]);
+  cover_write_k(255);
+  apb_read(BVR_REG_OPT_POOL, data);
+  tb_check(data[BVR_OPT_PAIRS_LSB+:4] == 4'd2, $sformatf("%s: PAIRS reads %0d", name,
+                                                         data[BVR_OPT_PAIRS_LSB+:4]));
+  dist_opt_enable(STEP, 64, 4);
+
+  cover_next_pair(8 * dist_group_periods(), {name, ", first pair"});
+  tb_check(cover_result_verdict == 2'd0,
+           $sformatf("%s: first pair gives verdict %0d at K = 255", name, cover_result_verdict));
+  apb_read(BVR_REG_OPT_DECISIONS, data);
+  tb_check(data[15:0] == 16'd0, $sformatf("%s: decision ended after the first pair", name));
+  cover_write_k(k_reset);
+
+  cover_next_pair(8 * dist_group_periods(), {name, ", second pair"});
+  $display("RESULT %s: second pair verdict %0d (2 is A better)", name, cover_result_verdict);
+  tb_check(cover_result_verdict == 2'd2,
+           $sformatf("%s: second pair gives verdict %0d, expected A better", name,
+                     cover_result_verdict));
+  wait_periods(4);
+  apb_read(BVR_REG_OPT_DECISIONS, data);
+  tb_check(data[15:0] == 16'd1, $sformatf("%s: OPT_DECISIONS %0d after the second pair", name,
+                                          data[15:0]));
+  cover_check_edges(name, VALUE, VALUE);
+  check_no_fault(0, name);
+  pool_finish(name);
+endtask
+
+// -----------------------------------------------------------------------------
+// Reversal with the step at one tick
+// -----------------------------------------------------------------------------
+// At 16 A the HL transition takes about 16.7 ticks, so below it each tick
+// shorter costs about 5 mW of hard-switching loss. The start step is one
+// tick and A is 16 ticks, with B above every part's shoot-through threshold
+// (at most 14.8 ticks). Input-current noise is lowered to 0.5 LSB and the
+// variance reset value to match, so that one or two pairs decide at K = 3.
+task automatic test_cover_reverse_one();
+  localparam real AMPS     = 16.0;
+  localparam int  VALUE_HL = 16;
+  localparam int  VALUE_LH = 40;
+  localparam int  VAR_INIT = 800_000;
+  string       name = "cover_reverse_one";
+  logic [31:0] data;
+  real         watts;
+  int          pairs;
+
+  u_vi_adc.noise_lsb[1] = 0.5;
+  cover_opt_setup(name, AMPS, VALUE_LH, VALUE_HL);
+  for (int p = 0; p < 6; p++)
+    tb_check(dist_safe_ticks(p) <= VALUE_HL - 1,
+             $sformatf("%s: phase %0d shoot-through below %0d ticks", name, p, dist_safe_ticks(p)));
+  watts = 0.0;
+  for (int p = 0; p < 6; p++)
+    watts += u_plant.phase_dt_power(p, VALUE_LH, VALUE_HL - 1, AMPS / 6.0, u_plant.vin, 0.8) -
+             u_plant.phase_dt_power(p, VALUE_LH, VALUE_HL, AMPS / 6.0, u_plant.vin, 0.8);
+  $display("%s: B costs %.2f mW over A by the loss model", name, 1.0e3 * watts);
+  apb_write(BVR_REG_PE_VAR_INIT, VAR_INIT);
+  wait_periods(2);
+  dist_opt_enable(1, 64, 4);
+
+  pairs = 0;
+  do begin
+    cover_next_pair(8 * dist_group_periods(), name);
+    pairs++;
+    wait_cycles(8);
+    apb_read(BVR_REG_OPT_DECISIONS, data);
+  end while (data[15:0] == 16'd0 && pairs < 4);
+  $display("RESULT %s: verdict %0d (2 is A better) at a one-tick step after %0d pairs, OPT_DECISIONS %0d",
+           name, cover_result_verdict, pairs, data[15:0]);
+  tb_check(cover_result_verdict == 2'd2,
+           $sformatf("%s: decision at one tick ends with verdict %0d, expected A better", name,
+                     cover_result_verdict));
+  wait_periods(4);
+  cover_check_edges(name, VALUE_LH, VALUE_HL);
+  check_no_fault(0, name);
+  pool_finish(name);
+endtask
+
+// -----------------------------------------------------------------------------
+// Drop between two groups of a decision
+// -----------------------------------------------------------------------------
+// DT_CMD of phase 0 is written right after the clean result of a decision's
+// first group and goes live at the next boundary, before the second group
+// starts. The decision is dropped with no abort, and the next start is
+// marked first and runs from the written values.
+task automatic test_cover_drop_between();
+  localparam int VALUE = 180;
+  string       name = "cover_drop_between";
+  logic [31:0] dec_before;
+  logic [31:0] dec_after;
+  int          firsts;
+  int          starts;
+  int          aborts;
+  int          windows;
+  longint      limit;
+
+  cover_opt_setup(name, 20.0, 205, 205);
+  dist_opt_enable();
+  do cover_next_result(8 * dist_group_periods(), name);
+  while (cover_result_flag || cover_result_pair);
+  apb_write(BVR_REG_DT_CMD, {16'd0, 8'(VALUE), 8'(VALUE)});
+  apb_read(BVR_REG_OPT_DECISIONS, dec_before);
+  firsts = cover_first_starts;
+  starts = cover_starts;
+  aborts = cover_aborts;
+
+  // The write also flags the monitor window, so the next start waits for a
+  // clean one
+  windows = 3 * (dist_w + dist_g);
+  limit   = cycle_count + longint'(windows) * BVR_PERIOD_CYCLES;
+  while (cover_starts == starts) begin
+    if (cycle_count > limit) tb_fail($sformatf("%s: no start within three windows of the write", name));
+    @(posedge clk);
+  end
+  wait_cycles(4);
+  apb_read(BVR_REG_OPT_DECISIONS, dec_after);
+  $display("RESULT %s: next start first %0d, aborts %0d, OPT_DECISIONS %0d to %0d, phase 0 at %0d/%0d",
+           name, cover_first_starts - firsts, cover_aborts - aborts, dec_before[15:0], dec_after[15:0],
+           dist_live_of(0, 1'b0), dist_live_of(0, 1'b1));
+  tb_check(cover_first_starts == firsts + 1, $sformatf("%s: next start not marked first", name));
+  tb_check(cover_aborts == aborts, $sformatf("%s: abort pulse between groups", name));
+  tb_check(dec_after[15:0] == dec_before[15:0], $sformatf("%s: OPT_DECISIONS moves on the drop", name));
+  tb_check(dist_live_of(0, 1'b0) == VALUE && dist_live_of(0, 1'b1) == VALUE,
+           $sformatf("%s: phase 0 at %0d/%0d after the write of %0d", name, dist_live_of(0, 1'b0),
+                     dist_live_of(0, 1'b1), VALUE));
+  cover_next_result(2 * dist_group_periods(), name);
+  check_no_fault(0, name);
+  pool_finish(name);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatcher
 // -----------------------------------------------------------------------------
 `define BVR_COVER_TESTS \
@@ -438,4 +696,8 @@ endtask
   `BVR_TEST(cover_ov_off) \
   `BVR_TEST(cover_resets) \
   `BVR_TEST(cover_flag_sources) \
-  `BVR_TEST(cover_opt_meetings)
+  `BVR_TEST(cover_opt_meetings) \
+  `BVR_TEST(cover_shed_two) \
+  `BVR_TEST(cover_a_better_last) \
+  `BVR_TEST(cover_reverse_one) \
+  `BVR_TEST(cover_drop_between)
