@@ -715,3 +715,204 @@ module bvr_cover_seq_chk (
   end
 
 endmodule
+
+// =============================================================================
+// Pair test, rerun limit, stall and longer pool at the observation points
+// =============================================================================
+module bvr_cover_pool_chk #(
+    parameter int RAILS = 1
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                bvr_opt_group_start,
+    input logic                bvr_opt_group_first,
+    input logic                bvr_opt_group_type,
+    input logic                bvr_pe_busy,
+    input logic                bvr_pe_group_begin,
+    input logic                bvr_pe_verdict_vld,
+    input logic                bvr_pe_group_flag,
+    input logic                bvr_pe_pair_done,
+    input logic                bvr_pe_pair_flag,
+    input logic [         3:0] bvr_regs_opt_pairs,
+    input logic [         3:0] bvr_regs_opt_pairs_max,
+    input logic [        15:0] bvr_opt_drops,
+    input logic [   RAILS-1:0] bvr_opt_stalled,
+    input logic [ RAILS*2-1:0] bvr_seq_state,
+    input logic [ RAILS*3-1:0] bvr_seq_nactive,
+    input logic [RAILS*10-1:0] bvr_vset_code_o,
+    input logic [         5:0] bvr_prot_shoot,
+    input logic                bvr_psel_i,
+    input logic                bvr_penable_i,
+    input logic                bvr_pwrite_i,
+    input logic [        11:0] bvr_paddr_i,
+    input logic                bvr_pready_o
+);
+
+  `include "bvr_defs.vh"
+  `include "bvr_regmap.vh"
+
+  // ---------------------------------------------------------------------------
+  // Registered history
+  // ---------------------------------------------------------------------------
+  logic [        15:0] drops_q;
+  logic [   RAILS-1:0] stalled_q;
+  logic [ RAILS*2-1:0] state_q;
+  logic [ RAILS*3-1:0] nactive_q;
+  logic [RAILS*10-1:0] vset_q;
+  logic                pair_flag_last_q;
+  logic                type_q;
+  logic [         4:0] pairs_q;
+  logic [         4:0] pairs_now;
+  logic [         4:0] pairs_limit;
+  logic [         4:0] pairs_max;
+
+  always_ff @(posedge clk) begin
+    drops_q   <= bvr_opt_drops;
+    stalled_q <= bvr_opt_stalled;
+    state_q   <= bvr_seq_state;
+    nactive_q <= bvr_seq_nactive;
+    vset_q    <= bvr_vset_code_o;
+  end
+
+  // Edge type of the accepted start, and whether the last result before a
+  // drop was a flagged pair
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      type_q           <= 1'b0;
+      pair_flag_last_q <= 1'b0;
+    end else begin
+      if (bvr_opt_group_start && !bvr_pe_busy) type_q <= bvr_opt_group_type;
+      if (bvr_pe_verdict_vld) pair_flag_last_q <= bvr_pe_pair_flag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pair test and rerun limit
+  // ---------------------------------------------------------------------------
+  logic drop_now;
+  assign drop_now = rst_n && bvr_opt_drops != drops_q;
+
+  always @(posedge clk) begin
+    pair_flagged : cover (rst_n && bvr_pe_verdict_vld && bvr_pe_pair_flag);
+    pair_flagged_lh : cover (rst_n && bvr_pe_verdict_vld && bvr_pe_pair_flag && !type_q);
+    pair_flagged_hl : cover (rst_n && bvr_pe_verdict_vld && bvr_pe_pair_flag && type_q);
+    rerun_limit_drop : cover (drop_now);
+    rerun_limit_drop_pair : cover (drop_now && pair_flag_last_q);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stall status per rail
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    stalled_set_rail0 : cover (rst_n && bvr_opt_stalled[0] && !stalled_q[0]);
+    stalled_cleared_rail0 : cover (rst_n && !bvr_opt_stalled[0] && stalled_q[0]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pairs of the running decision against PAIRS and PAIRS_MAX
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pairs_q <= '0;
+    end else begin
+      if (bvr_opt_group_start && bvr_opt_group_first && !bvr_pe_busy) pairs_q <= '0;
+      else if (bvr_pe_verdict_vld && bvr_pe_pair_done) pairs_q <= pairs_now;
+    end
+  end
+
+  // PAIRS of 0 acts as 1, and PAIRS_MAX below PAIRS acts as PAIRS
+  assign pairs_now   = (pairs_q == 5'd31) ? pairs_q : pairs_q + 5'd1;
+  assign pairs_limit = (bvr_regs_opt_pairs == 4'd0) ? 5'd1 : {1'b0, bvr_regs_opt_pairs};
+  assign pairs_max   = ({1'b0, bvr_regs_opt_pairs_max} > pairs_limit) ?
+                       {1'b0, bvr_regs_opt_pairs_max} : pairs_limit;
+
+  always @(posedge clk) begin
+    pool_past_pairs :
+    cover (rst_n && bvr_pe_verdict_vld && bvr_pe_pair_done && pairs_now > pairs_limit);
+    pool_at_pairs_max :
+    cover (rst_n && bvr_pe_verdict_vld && bvr_pe_pair_done && pairs_max > pairs_limit &&
+           pairs_now == pairs_max);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group flagged with a set-point change as its only event
+  // ---------------------------------------------------------------------------
+  // Events are gathered from the boundary that begins the group to its
+  // result. A dead-time or floor write counts from its APB access.
+  logic vset_seen_q;
+  logic other_seen_q;
+  logic in_group_q;
+  logic vset_change;
+  logic other_event;
+  logic dt_write;
+
+  always_comb begin
+    vset_change = 1'b0;
+    other_event = |bvr_prot_shoot;
+    for (int r = 0; r < RAILS; r++) begin
+      if (bvr_vset_code_o[10*r+:10] != vset_q[10*r+:10] &&
+          bvr_seq_state[2*r+:2] == BVR_RAIL_REGULATE)
+        vset_change = 1'b1;
+      if (bvr_seq_state[2*r+:2] != state_q[2*r+:2] ||
+          bvr_seq_nactive[3*r+:3] != nactive_q[3*r+:3])
+        other_event = 1'b1;
+    end
+  end
+
+  assign dt_write = bvr_psel_i && bvr_penable_i && bvr_pready_o && bvr_pwrite_i &&
+                    bvr_paddr_i >= BVR_REG_DT_CMD && bvr_paddr_i < BVR_REG_DT_TABLE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vset_seen_q  <= 1'b0;
+      other_seen_q <= 1'b0;
+      in_group_q   <= 1'b0;
+    end else if (bvr_pe_group_begin) begin
+      vset_seen_q  <= vset_change;
+      other_seen_q <= other_event || dt_write;
+      in_group_q   <= 1'b1;
+    end else if (bvr_pe_verdict_vld || !bvr_pe_busy) begin
+      vset_seen_q  <= 1'b0;
+      other_seen_q <= 1'b0;
+      in_group_q   <= 1'b0;
+    end else if (in_group_q) begin
+      vset_seen_q  <= vset_seen_q || vset_change;
+      other_seen_q <= other_seen_q || other_event || dt_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    group_flag_set_point :
+    cover (rst_n && bvr_pe_verdict_vld && bvr_pe_group_flag && vset_seen_q && !other_seen_q);
+  end
+
+endmodule
+
+bind bvr_top bvr_cover_pool_chk #(
+    .RAILS(RAILS)
+) u_cover_pool_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .bvr_opt_group_start   (bvr_opt_group_start),
+    .bvr_opt_group_first   (bvr_opt_group_first),
+    .bvr_opt_group_type    (bvr_opt_group_type),
+    .bvr_pe_busy           (bvr_pe_busy),
+    .bvr_pe_group_begin    (bvr_pe_group_begin),
+    .bvr_pe_verdict_vld    (bvr_pe_verdict_vld),
+    .bvr_pe_group_flag     (bvr_pe_group_flag),
+    .bvr_pe_pair_done      (bvr_pe_pair_done),
+    .bvr_pe_pair_flag      (bvr_pe_pair_flag),
+    .bvr_regs_opt_pairs    (bvr_regs_opt_pairs),
+    .bvr_regs_opt_pairs_max(bvr_regs_opt_pairs_max),
+    .bvr_opt_drops         (bvr_opt_drops),
+    .bvr_opt_stalled       (bvr_opt_stalled),
+    .bvr_seq_state         (bvr_seq_state),
+    .bvr_seq_nactive       (bvr_seq_nactive),
+    .bvr_vset_code_o       (bvr_vset_code_o),
+    .bvr_prot_shoot        (bvr_prot_shoot),
+    .bvr_psel_i            (bvr_psel_i),
+    .bvr_penable_i         (bvr_penable_i),
+    .bvr_pwrite_i          (bvr_pwrite_i),
+    .bvr_paddr_i           (bvr_paddr_i),
+    .bvr_pready_o          (bvr_pready_o)
+);
