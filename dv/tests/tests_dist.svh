@@ -793,13 +793,16 @@ localparam real DIST_RIPPLE_V    = 0.150;
 localparam real DIST_RIPPLE_HZ   = 2.5e3;
 localparam real DIST_OUTLIERS    = 0.01;
 
+// A nonzero rate sets the toggle and ripple frequency as a multiple of the
+// window rate, 1 / (W + G) periods.
 typedef struct {
-  bit outliers;
-  bit stuck;
-  bit toggle;
-  bit ripple;
-  bit ramp;
-  bit locked;
+  bit  outliers;
+  bit  stuck;
+  bit  toggle;
+  bit  ripple;
+  bit  ramp;
+  bit  locked;
+  real rate;
 } dist_mix_t;
 
 function automatic string dist_mix_name(dist_mix_t mix);
@@ -811,15 +814,21 @@ function automatic string dist_mix_name(dist_mix_t mix);
   if (mix.ripple) name = {name, " ripple"};
   if (mix.ramp) name = {name, " ramp"};
   if (mix.locked) name = {name, " group-locked ripple"};
+  if (mix.rate != 0.0) name = {name, $sformatf(" at %.2f of the window rate", mix.rate)};
   return (name == "") ? " none" : name;
 endfunction
 
 // The ripple amplitude is taken as the peak of the sine, the harder reading
 // of 150 mV.
 task automatic dist_apply(dist_mix_t mix, real amps);
+  real window_us;
+  window_us = real'(dist_w + dist_g);
   if (mix.outliers) u_vi_adc.outlier_rate[1] = DIST_OUTLIERS;
-  if (mix.toggle) load_toggle(0, DIST_TOGGLE_LOW, DIST_TOGGLE_HIGH, DIST_TOGGLE_HALF);
-  if (mix.ripple) u_plant.set_ripple(DIST_RIPPLE_V, DIST_RIPPLE_HZ);
+  if (mix.toggle)
+    load_toggle(0, DIST_TOGGLE_LOW, DIST_TOGGLE_HIGH,
+                (mix.rate != 0.0) ? window_us / (2.0 * mix.rate) : DIST_TOGGLE_HALF);
+  if (mix.ripple)
+    u_plant.set_ripple(DIST_RIPPLE_V, (mix.rate != 0.0) ? 1.0e6 * mix.rate / window_us : DIST_RIPPLE_HZ);
   if (mix.locked) u_plant.set_ripple(DIST_RIPPLE_V, dist_locked_hz());
 endtask
 
@@ -960,6 +969,89 @@ endtask
 task automatic test_dist_combined();
   dist_mix_t mix = '{outliers: 1'b1, stuck: 1'b1, toggle: 1'b1, ripple: 1'b1, default: 1'b0};
   run_dist(mix, 18, 1);
+endtask
+
+// -----------------------------------------------------------------------------
+// LH decision log at the observation points
+// -----------------------------------------------------------------------------
+// One line per LH decision of the optimizer, written when the next decision
+// starts: OPT_STATUS group and step read at its first start, the group's
+// summed B - A, its pairs and flagged results, and S, n, V and V_D after its
+// last clean pair with that pair's verdict. A decision that stopped without a
+// verdict on its last pair ended inconclusive, was dropped at the rerun limit
+// (DROPS moved) or was dropped by an event.
+bit          dist_lh_log_on;
+bit          dist_lh_open;
+int          dist_lh_count;
+int          dist_lh_group;
+int          dist_lh_step;
+int          dist_lh_delta;
+int          dist_lh_pairs;
+int          dist_lh_pair_flags;
+int          dist_lh_group_flags;
+int          dist_lh_drops;
+longint      dist_lh_sum;
+int          dist_lh_n;
+longint      dist_lh_var;
+longint      dist_lh_var_d;
+logic [1:0]  dist_lh_verdict;
+bit          dist_lh_type;
+
+task automatic dist_lh_close(int decisions_before, int decisions_after, int drops_now);
+  string outcome;
+  if (dist_lh_pairs > 0 && dist_lh_verdict == 2'd1) outcome = "B better";
+  else if (dist_lh_pairs > 0 && dist_lh_verdict == 2'd2) outcome = "A better";
+  else if (drops_now != dist_lh_drops) outcome = "dropped at the rerun limit";
+  else if (decisions_after != decisions_before) outcome = "inconclusive";
+  else outcome = "dropped by an event";
+  $display("[%0d] LH decision %0d: group %0d, step %0d, delta %0d, pairs %0d, flagged pairs %0d, flagged groups %0d, S %0d, n %0d, V %0d, V_D %0d, verdict %0d, %s",
+           cycle_count, dist_lh_count, dist_lh_group, dist_lh_step, dist_lh_delta, dist_lh_pairs,
+           dist_lh_pair_flags, dist_lh_group_flags, dist_lh_sum, dist_lh_n, dist_lh_var,
+           dist_lh_var_d, dist_lh_verdict, outcome);
+  dist_lh_count++;
+endtask
+
+task automatic dist_lh_log();
+  logic [31:0] status;
+  logic [31:0] counts;
+  int          decisions_open;
+  dist_lh_open  = 1'b0;
+  dist_lh_count = 0;
+  while (dist_lh_log_on) begin
+    @(posedge clk);
+    if (rst_n !== 1'b1) dist_lh_open = 1'b0;
+    if (u_dut.bvr_opt_group_start === 1'b1 && u_dut.bvr_opt_group_first === 1'b1 &&
+        u_dut.bvr_pe_busy !== 1'b1) begin
+      dist_lh_type  = u_dut.bvr_opt_group_type;
+      dist_lh_delta = int'($signed(u_dut.bvr_opt_group_delta));
+      apb_read(BVR_REG_OPT_STATUS, status);
+      apb_read(BVR_REG_OPT_DECISIONS, counts);
+      if (dist_lh_open) dist_lh_close(decisions_open, int'(counts[15:0]), int'(counts[31:16]));
+      dist_lh_open = !dist_lh_type;
+      if (dist_lh_open) begin
+        decisions_open      = int'(counts[15:0]);
+        dist_lh_drops       = int'(counts[31:16]);
+        dist_lh_group       = int'(status[BVR_OPT_GROUP_LSB+:5]);
+        dist_lh_step        = int'(status[BVR_OPT_CUR_STEP_LSB+:8]);
+        dist_lh_pairs       = 0;
+        dist_lh_pair_flags  = 0;
+        dist_lh_group_flags = 0;
+        dist_lh_verdict     = 2'd0;
+      end
+    end
+    if (u_dut.bvr_pe_verdict_vld === 1'b1 && dist_lh_open) begin
+      if (u_dut.bvr_pe_group_flag === 1'b1) dist_lh_group_flags++;
+      if (u_dut.bvr_pe_pair_flag === 1'b1) dist_lh_pair_flags++;
+      if (u_dut.bvr_pe_pair_done === 1'b1) begin
+        dist_lh_pairs++;
+        dist_lh_sum     = longint'($signed(u_dut.bvr_pe_sum));
+        dist_lh_n       = int'(u_dut.bvr_pe_pool_n);
+        dist_lh_var     = longint'(u_dut.bvr_pe_var);
+        dist_lh_var_d   = longint'(u_dut.bvr_pe_var_d);
+        dist_lh_verdict = u_dut.bvr_pe_verdict;
+      end
+    end
+  end
 endtask
 
 // -----------------------------------------------------------------------------
@@ -1104,6 +1196,12 @@ task automatic run_dist_long(string name, dist_mix_t mix, real amps);
   dist_conv_t disturbed;
   real        worse;
 
+  if (mix.toggle) begin
+    dist_lh_log_on = 1'b1;
+    fork
+      dist_lh_log();
+    join_none
+  end
   dist_converge(none, amps, base);
   dist_show_run(name, "baseline", base);
   if (!base.converged) begin
@@ -1124,6 +1222,7 @@ task automatic run_dist_long(string name, dist_mix_t mix, real amps);
   tb_check(worse < DIST_WORSE_PCT,
            $sformatf("%s: converged power %.4f%% worse, limit %.1f%%", name, worse,
                      DIST_WORSE_PCT));
+  dist_lh_log_on = 1'b0;
   opt_check_model(name);
 endtask
 
@@ -1161,6 +1260,27 @@ endtask
 task automatic test_dist_long_ripple_locked();
   dist_mix_t mix = '{locked: 1'b1, default: 1'b0};
   run_dist_long("dist_long_ripple_locked", mix, dist_long_amps());
+endtask
+
+// Toggle and input ripple 15% above and below the window rate (DR-37)
+task automatic test_dist_long_toggle_above();
+  dist_mix_t mix = '{toggle: 1'b1, rate: 1.15, default: 1'b0};
+  run_dist_long("dist_long_toggle_above", mix, dist_long_amps());
+endtask
+
+task automatic test_dist_long_toggle_below();
+  dist_mix_t mix = '{toggle: 1'b1, rate: 0.85, default: 1'b0};
+  run_dist_long("dist_long_toggle_below", mix, dist_long_amps());
+endtask
+
+task automatic test_dist_long_ripple_above();
+  dist_mix_t mix = '{ripple: 1'b1, rate: 1.15, default: 1'b0};
+  run_dist_long("dist_long_ripple_above", mix, dist_long_amps());
+endtask
+
+task automatic test_dist_long_ripple_below();
+  dist_mix_t mix = '{ripple: 1'b1, rate: 0.85, default: 1'b0};
+  run_dist_long("dist_long_ripple_below", mix, dist_long_amps());
 endtask
 
 task automatic test_dist_long_combined();
@@ -1931,6 +2051,10 @@ endtask
   `BVR_TEST(dist_long_ripple_locked) \
   `BVR_TEST(dist_long_ramp) \
   `BVR_TEST(dist_long_combined) \
+  `BVR_TEST(dist_long_toggle_above) \
+  `BVR_TEST(dist_long_toggle_below) \
+  `BVR_TEST(dist_long_ripple_above) \
+  `BVR_TEST(dist_long_ripple_below) \
   `BVR_TEST(opt_shed_b) \
   `BVR_TEST(opt_outlier_burst) \
   `BVR_TEST(opt_load_ramp) \

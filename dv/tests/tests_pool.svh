@@ -614,6 +614,467 @@ task automatic test_opt_shoot_qualify();
 endtask
 
 // -----------------------------------------------------------------------------
+// Pair results at the observation points
+// -----------------------------------------------------------------------------
+// The start side band is kept from the accepted start, and the pair values
+// are taken in the cycle after a result that completed or flagged a pair.
+typedef struct {
+  longint cycle;
+  bit     flagged;
+  bit     type_hl;
+  int     delta;
+  longint c_sum;
+  longint o_value;
+  int     coef;
+  logic [1:0] verdict;
+} pool_pair_t;
+
+pool_pair_t pool_pairs[$];
+bit         pool_side_type;
+int         pool_side_delta;
+bit         pool_result_q;
+bit         pool_pair_q;
+bit         pool_flag_q;
+logic [1:0] pool_verdict_q;
+
+function automatic int pool_coef(bit type_hl);
+  return int'($signed(u_dut.bvr_pe_offs[16*type_hl+:16]));
+endfunction
+
+always @(posedge clk) begin
+  pool_pair_t pair;
+  if (rst_n !== 1'b1) begin
+    pool_result_q = 1'b0;
+  end else begin
+    if (pool_result_q && (pool_pair_q || pool_flag_q)) begin
+      pair.cycle   = cycle_count;
+      pair.flagged = pool_flag_q;
+      pair.type_hl = pool_side_type;
+      pair.delta   = pool_side_delta;
+      pair.c_sum   = longint'($signed(u_dut.bvr_pe_pair_c));
+      pair.o_value = longint'($signed(u_dut.bvr_pe_pair_o));
+      pair.coef    = pool_coef(pool_side_type);
+      pair.verdict = pool_verdict_q;
+      pool_pairs.push_back(pair);
+    end
+    if (u_dut.bvr_opt_group_start === 1'b1 && u_dut.bvr_pe_busy !== 1'b1) begin
+      pool_side_type  = u_dut.bvr_opt_group_type;
+      pool_side_delta = int'($signed(u_dut.bvr_opt_group_delta));
+    end
+    pool_result_q  = u_dut.bvr_pe_verdict_vld === 1'b1;
+    pool_pair_q    = u_dut.bvr_pe_pair_done === 1'b1;
+    pool_flag_q    = u_dut.bvr_pe_pair_flag === 1'b1;
+    pool_verdict_q = u_dut.bvr_pe_verdict;
+  end
+end
+
+// Pair limit in units of C for the live window
+function automatic longint pool_pair_bound(int limit);
+  return 2 * longint'(dist_w) * longint'(limit);
+endfunction
+
+task automatic pool_read_pair_cfg(output int limit, output int shift);
+  logic [31:0] data;
+  apb_read(BVR_REG_PE_PAIR, data);
+  limit = int'(data[BVR_PE_PAIR_LIMIT_LSB+:16]);
+  shift = int'(data[BVR_PE_OFFS_SHIFT_LSB+:4]);
+endtask
+
+function automatic string pool_pair_text(pool_pair_t pair, longint bound);
+  return $sformatf("%s x %0d, C1 + C2 %0d, O %0d, E %0d (limit %0d), coefficient %0d, %s",
+                   pair.type_hl ? "HL" : "LH", 2 * pair.delta, pair.c_sum, pair.o_value,
+                   pair.c_sum - pair.o_value, bound, pair.coef,
+                   pair.flagged ? "flagged" : $sformatf("clean, verdict %0d", pair.verdict));
+endfunction
+
+function automatic string pool_type_name(int type_hl);
+  return (type_hl != 0) ? "HL" : "LH";
+endfunction
+
+// OPT_POOL with PAIRS kept and the other fields replaced
+task automatic pool_write_pool(int pairs_max, int reruns);
+  logic [31:0] data;
+  apb_read(BVR_REG_OPT_POOL, data);
+  data[BVR_OPT_PAIRS_MAX_LSB+:4] = 4'(pairs_max);
+  data[BVR_OPT_RERUNS_LSB+:4]    = 4'(reruns);
+  apb_write(BVR_REG_OPT_POOL, data);
+endtask
+
+task automatic pool_write_window(int win, int settle);
+  logic [31:0] data;
+  apb_read(BVR_REG_PE_CFG, data);
+  data[BVR_PE_WIN_LSB+:5]    = 5'(win);
+  data[BVR_PE_SETTLE_LSB+:8] = 8'(settle);
+  apb_write(BVR_REG_PE_CFG, data);
+  wait_periods(2);
+  dist_read_config();
+endtask
+
+task automatic pool_write_k(int k);
+  logic [31:0] data;
+  apb_read(BVR_REG_PE_CFG, data);
+  data[BVR_PE_K_LSB+:8] = 8'(k);
+  apb_write(BVR_REG_PE_CFG, data);
+endtask
+
+// Plant loss of the live A and B of a group at a load, B less A (W)
+function automatic real pool_b_less_a(logic [47:0] a_lh, logic [47:0] a_hl, logic [47:0] b_lh,
+                                      logic [47:0] b_hl, real amps);
+  real watts;
+  watts = 0.0;
+  for (int p = 0; p < 6; p++)
+    watts += u_plant.phase_dt_power(p, int'(b_lh[p*8+:8]), int'(b_hl[p*8+:8]), amps / 6.0,
+                                    u_plant.vin, 1.0e-3 * DIST_MV) -
+             u_plant.phase_dt_power(p, int'(a_lh[p*8+:8]), int'(a_hl[p*8+:8]), amps / 6.0,
+                                    u_plant.vin, 1.0e-3 * DIST_MV);
+  return watts;
+endfunction
+
+// -----------------------------------------------------------------------------
+// Load ripple against the pair test
+// -----------------------------------------------------------------------------
+// A +-0.1 A sine at 420 Hz on 20 A biases the two groups of a pair alike, so
+// the group limit never sees it and the pair test must. Every accepted move
+// must lower the plant's loss at the group's A and B, so none comes from the
+// ripple.
+localparam real POOL_RIPPLE_AMPS = 0.1;
+localparam real POOL_RIPPLE_HZ   = 420.0;
+
+bit pool_ripple_on;
+
+task automatic pool_load_ripple(real base, real amplitude, real hz);
+  while (pool_ripple_on) begin
+    set_load(0, base + amplitude * $sin(6.283185307179586 * hz * real'(cycle_count) * 3.125e-9));
+    wait_cycles(BVR_PERIOD_CYCLES);
+  end
+  set_load(0, base);
+endtask
+
+task automatic test_opt_load_ripple();
+  string       name = "opt_load_ripple";
+  int          groups;
+  int          limit;
+  int          shift;
+  int          flagged;
+  int          accepts;
+  int          seen;
+  real         watts;
+  longint      bound;
+  logic [31:0] data;
+
+  if (!$value$plusargs("GROUPS=%d", groups)) groups = 8;
+  pool_start_6p(name, POOL_AMPS);
+  pool_read_pair_cfg(limit, shift);
+  bound = pool_pair_bound(limit);
+  dist_watch_start();
+  pool_pairs.delete();
+  pool_ripple_on = 1'b1;
+  fork
+    pool_load_ripple(POOL_AMPS, POOL_RIPPLE_AMPS, POOL_RIPPLE_HZ);
+  join_none
+  dist_opt_enable();
+
+  // Accepts are judged by the plant at the group's A and B
+  seen    = 0;
+  accepts = 0;
+  while (dist_verdict_count + dist_no_verdict < groups) begin
+    dist_wait_groups(dist_verdict_count + dist_no_verdict + 1, 3 * dist_group_periods(), name);
+    while (seen < pool_pairs.size()) begin
+      $display("[%0d] %s: pair %0d, %s", cycle_count, name, seen,
+               pool_pair_text(pool_pairs[seen], bound));
+      tb_check(!pool_pairs[seen].flagged || pool_pairs[seen].verdict == 2'd0,
+               $sformatf("%s: verdict %0d on a flagged pair", name, pool_pairs[seen].verdict));
+      if (!pool_pairs[seen].flagged && pool_pairs[seen].verdict == 2'd1) begin
+        watts = pool_b_less_a(dist_a_lh, dist_a_hl, dist_b_lh, dist_b_hl, POOL_AMPS);
+        accepts++;
+        $display("[%0d] %s: accept, B less A %.2f mW by the loss model", cycle_count, name,
+                 1.0e3 * watts);
+        tb_check(watts < 0.0, $sformatf("%s: accept of a B that costs %.2f mW", name, 1.0e3 * watts));
+      end
+      seen++;
+    end
+  end
+  pool_ripple_on = 1'b0;
+  dist_watch_stop();
+
+  flagged = 0;
+  foreach (pool_pairs[i]) if (pool_pairs[i].flagged) flagged++;
+  apb_read(BVR_REG_OPT_DECISIONS, data);
+  $display("RESULT %s: %0d pairs, %0d flagged by the pair test, %0d accepts, %0d decisions, %0d drops, pair limit %0d mW x 0.1",
+           name, pool_pairs.size(), flagged, accepts, data[15:0], data[31:16], limit);
+  tb_check(flagged > 0, $sformatf("%s: no pair flagged by the ripple", name));
+  dist_summary(name);
+  check_no_fault(0, name);
+  pool_finish(name);
+endtask
+
+// -----------------------------------------------------------------------------
+// Steady load and 64-tick common-mode steps against the pair test
+// -----------------------------------------------------------------------------
+// K at its largest value keeps the first HL and the first LH decision, each
+// at its 64-tick step, pooling until PAIRS_MAX clean pairs. PAIRS is 1, so the
+// longer pool is in use, and RERUNS is 15, so flagged pairs run again, and
+// every pair of a decision has the same A and B. An edge type has learned
+// once |C1 + C2 - O| is under half the pair limit, and from that pair on the
+// limit must never trip.
+task automatic run_opt_pair_steady(string name, real amps);
+  int          pairs;
+  int          limit;
+  int          shift;
+  int          learned   [2];
+  int          flagged   [2];
+  int          late_flags[2];
+  int          count     [2];
+  int          reset_coef[2];
+  int          periods;
+  longint      bound;
+  longint      limit_cycle;
+  logic [31:0] data;
+
+  // The rail starts at 20 A, as the convergence tests do, and the load then
+  // ramps to its value
+  if (!$value$plusargs("PAIR_COUNT=%d", pairs)) pairs = 2;
+  pool_require_model(name);
+  opt_status_clear(cycle_count);
+  dist_start(POOL_AMPS);
+  load_ramp(0, amps, 20.0);
+  dist_read_config();
+  opt_readback();
+  wait_periods(OPT_START_SETTLE);
+  pool_read_pair_cfg(limit, shift);
+  bound = pool_pair_bound(limit);
+  for (int t = 0; t < 2; t++) reset_coef[t] = pool_coef(t[0]);
+  pool_write_k(255);
+  apb_read(BVR_REG_OPT_POOL, data);
+  data[BVR_OPT_PAIRS_LSB+:4]     = 4'd1;
+  data[BVR_OPT_PAIRS_MAX_LSB+:4] = 4'(pairs);
+  data[BVR_OPT_RERUNS_LSB+:4]    = 4'd15;
+  apb_write(BVR_REG_OPT_POOL, data);
+  pool_pairs.delete();
+  dist_opt_enable(64, 64, 4);
+
+  // The HL decision, then the LH decision
+  periods     = 2 * 4 * (pairs + 15) * dist_group_periods();
+  limit_cycle = cycle_count + longint'(periods) * BVR_PERIOD_CYCLES;
+  do begin
+    wait_periods(16);
+    apb_read(BVR_REG_OPT_DECISIONS, data);
+    if (cycle_count > limit_cycle) tb_fail($sformatf("%s: two decisions did not end", name));
+  end while (data[15:0] + data[31:16] < 16'd2);
+
+  for (int t = 0; t < 2; t++) begin
+    learned[t]    = -1;
+    flagged[t]    = 0;
+    late_flags[t] = 0;
+    count[t]      = 0;
+  end
+  foreach (pool_pairs[i]) begin
+    longint error;
+    int     t;
+    t     = int'(pool_pairs[i].type_hl);
+    error = pool_pairs[i].c_sum - pool_pairs[i].o_value;
+    $display("%s: pair %0d, %s", name, i, pool_pair_text(pool_pairs[i], bound));
+    tb_check(pool_pairs[i].delta == -6 * 64,
+             $sformatf("%s: pair %0d has delta %0d, not a 64-tick step", name, i, pool_pairs[i].delta));
+    count[t]++;
+    if (pool_pairs[i].flagged) flagged[t]++;
+    if (learned[t] < 0 && 2 * (error < 0 ? -error : error) < bound) learned[t] = count[t] - 1;
+    if (learned[t] >= 0 && pool_pairs[i].flagged) late_flags[t]++;
+  end
+  for (int t = 0; t < 2; t++) begin
+    $display("RESULT %s: %s, %0d pairs at %.0f A, %0d flagged, learned after %0d pairs from the reset coefficient %0d, coefficient now %0d, pair limit %0d, OFFS_SHIFT %0d",
+             name, pool_type_name(t), count[t], amps, flagged[t], learned[t], reset_coef[t],
+             pool_coef(t[0]), limit, shift);
+    tb_check(count[t] - flagged[t] == pairs,
+             $sformatf("%s: %0d clean %s pairs, PAIRS_MAX is %0d", name, count[t] - flagged[t],
+                       pool_type_name(t), pairs));
+    tb_check(learned[t] >= 0, $sformatf("%s: %s offset not learned in %0d pairs", name,
+                                        pool_type_name(t), count[t]));
+    tb_check(late_flags[t] == 0, $sformatf("%s: %0d %s pairs flagged after the offset was learned",
+                                           name, late_flags[t], pool_type_name(t)));
+  end
+  tb_check(data[15:0] == 16'd2 && data[31:16] == 16'd0,
+           $sformatf("%s: OPT_DECISIONS 0x%08h, expected two decisions and no drop", name, data));
+  check_no_fault(0, name);
+  pool_finish(name);
+endtask
+
+task automatic test_opt_pair_steady_20a();
+  run_opt_pair_steady("opt_pair_steady_20a", 20.0);
+endtask
+
+task automatic test_opt_pair_steady_60a();
+  run_opt_pair_steady("opt_pair_steady_60a", 60.0);
+endtask
+
+// -----------------------------------------------------------------------------
+// Disturbance that flags every pair
+// -----------------------------------------------------------------------------
+// The load rises by 0.25 A whenever B is applied, so each group's contrast
+// stays under the group limit and every pair is far over the pair limit. With
+// one rerun and CONV_R = 2, the HL and the LH decision are each dropped at the
+// rerun limit and the rail stalls. Once the load is steady, the next decision
+// ends with a verdict and clears STALLED.
+localparam real POOL_B_AMPS = 0.25;
+
+bit pool_follow_on;
+
+task automatic pool_load_follows_b(real base, real extra);
+  while (pool_follow_on) begin
+    @(posedge clk);
+    if (u_dut.bvr_pe_apply_b === 1'b1) set_load(0, base + extra);
+    if (u_dut.bvr_pe_apply_a === 1'b1) set_load(0, base);
+  end
+  set_load(0, base);
+endtask
+
+task automatic pool_read_stall(output bit stalled, output bit converged, output int drops,
+                               output int decisions);
+  logic [31:0] data;
+  apb_read(BVR_REG_OPT_STATUS, data);
+  stalled   = data[BVR_OPT_STALLED_LSB];
+  converged = data[BVR_OPT_CONVERGED_LSB];
+  apb_read(BVR_REG_OPT_DECISIONS, data);
+  drops     = int'(data[BVR_OPT_DROPS_LSB+:16]);
+  decisions = int'(data[15:0]);
+endtask
+
+task automatic test_opt_stalled();
+  string       name = "opt_stalled";
+  logic [47:0] start_lh;
+  logic [47:0] start_hl;
+  logic [31:0] data;
+  bit          stalled;
+  bit          converged;
+  int          drops;
+  int          decisions;
+  int          clean;
+  longint      limit;
+
+  pool_start_6p(name, POOL_AMPS);
+  pool_write_window(1, 8);
+  pool_write_pool(8, 1);
+  apb_write(BVR_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  start_lh = u_dut.bvr_opt_dt_lh;
+  start_hl = u_dut.bvr_opt_dt_hl;
+  pool_pairs.delete();
+  pool_follow_on = 1'b1;
+  fork
+    pool_load_follows_b(POOL_AMPS, POOL_B_AMPS);
+  join_none
+  dist_opt_enable(16, 64, 2);
+
+  // Two drops at the rerun limit, four flagged pairs
+  limit = cycle_count + longint'(12 * dist_group_periods()) * BVR_PERIOD_CYCLES;
+  do begin
+    wait_periods(16);
+    pool_read_stall(stalled, converged, drops, decisions);
+    if (cycle_count > limit) tb_fail($sformatf("%s: %0d drops and no stall", name, drops));
+  end while (!stalled);
+  apb_read(BVR_REG_IRQ_STATUS, data);
+  $display("RESULT %s: STALLED after %0d drops, %0d pairs (%0d flagged), CONVERGED %0d, OPT_DECISIONS %0d, IRQ_STATUS 0x%02h",
+           name, drops, pool_pairs.size(), pool_pairs.size() - pool_clean_pairs(), converged,
+           decisions, data);
+  tb_check(drops == 2, $sformatf("%s: STALLED with %0d drops, CONV_R is 2", name, drops));
+  tb_check(!converged, $sformatf("%s: CONVERGED set by drops", name));
+  tb_check(decisions == 0, $sformatf("%s: %0d decisions under the disturbance", name, decisions));
+  tb_check(data[BVR_IRQ_STALLED], $sformatf("%s: IRQ_STATUS.STALLED not set", name));
+  tb_check(pool_clean_pairs() == 0, $sformatf("%s: a pair passed the pair test", name));
+  foreach (pool_pairs[i]) $display("%s: pair %0d, %s", name, i, pool_pair_text(pool_pairs[i], 0));
+
+  // No dead time moved: every edge is at its start value at the next result
+  @(posedge clk iff u_dut.bvr_pe_verdict_vld === 1'b1);
+  tb_check(u_dut.bvr_opt_dt_lh == start_lh && u_dut.bvr_opt_dt_hl == start_hl,
+           $sformatf("%s: dead times moved from %h/%h to %h/%h", name, start_lh, start_hl,
+                     u_dut.bvr_opt_dt_lh, u_dut.bvr_opt_dt_hl));
+
+  // Steady load and the reset rerun limit, then a decision with a verdict
+  // clears STALLED
+  pool_follow_on = 1'b0;
+  pool_write_pool(8, int'(BVR_RST_OPT_RERUNS));
+  limit = cycle_count + longint'(12 * dist_group_periods()) * BVR_PERIOD_CYCLES;
+  do begin
+    wait_periods(16);
+    pool_read_stall(stalled, converged, drops, decisions);
+    if (cycle_count > limit) tb_fail($sformatf("%s: STALLED not cleared on a steady load", name));
+  end while (stalled);
+  clean = pool_clean_pairs();
+  $display("RESULT %s: STALLED cleared after %0d decisions, %0d drops, %0d clean pairs", name,
+           decisions, drops, clean);
+  tb_check(decisions > 0, $sformatf("%s: STALLED cleared with no decision", name));
+  check_no_fault(0, name);
+  pool_finish(name);
+endtask
+
+function automatic int pool_clean_pairs();
+  int clean;
+  clean = 0;
+  foreach (pool_pairs[i]) if (!pool_pairs[i].flagged) clean++;
+  return clean;
+endfunction
+
+// -----------------------------------------------------------------------------
+// Set-point change in each settle period and each window
+// -----------------------------------------------------------------------------
+// VSET moves by 4 mV, alternately up and down, once in each of eight groups:
+// in the settle of W1 to W4 and then in the middle of W1 to W4. Each group
+// must be flagged with no verdict, V unchanged and OPT_DECISIONS unchanged.
+localparam int POOL_VSET_STEP = 4;
+
+task automatic test_opt_vset_flag();
+  string       name = "opt_vset_flag";
+  int          g0;
+  bit          order;
+  int          s;
+  int          at;
+  int          flagged;
+  logic [31:0] status;
+  logic [31:0] vset;
+  logic [31:0] dec_before;
+  logic [31:0] dec_after;
+  logic [63:0] var_before;
+  logic [63:0] var_after;
+  string       where;
+
+  pool_start_6p(name, POOL_AMPS);
+  pool_write_window(0, 8);
+  dist_opt_enable();
+  s       = pool_slot();
+  flagged = 0;
+  apb_read(rail_reg(0, BVR_RREG_VSET), vset);
+
+  for (int k = 0; k < 8; k++) begin
+    pool_wait_begin(8 * dist_group_periods(), name, g0, order);
+    pool_read_var(var_before);
+    apb_read(BVR_REG_OPT_DECISIONS, dec_before);
+    at    = (k < 4) ? g0 + k * s + 1 : g0 + (k - 4) * s + dist_g + dist_w / 2;
+    where = (k < 4) ? $sformatf("settle of W%0d", k + 1) : $sformatf("W%0d", k - 3);
+    dist_wait_period(at);
+    vset[9:0] = (k % 2 == 0) ? vset[9:0] + 10'(POOL_VSET_STEP) : vset[9:0] - 10'(POOL_VSET_STEP);
+    apb_write(rail_reg(0, BVR_RREG_VSET), vset);
+    pool_wait_result(g0, name, status);
+    pool_read_var(var_after);
+    apb_read(BVR_REG_OPT_DECISIONS, dec_after);
+    $display("RESULT %s: VSET to %0d mV in the %s (period %0d of the group), order %0d, PE_STATUS 0x%08h, V %0d to %0d, OPT_DECISIONS %0d to %0d",
+             name, vset[9:0], where, at - g0, order, status, var_before, var_after,
+             dec_before[15:0], dec_after[15:0]);
+    tb_check(status[BVR_PE_GROUP_FLAG],
+             $sformatf("%s: group with a set-point change in the %s not flagged", name, where));
+    tb_check(status[1:0] == 2'd0, $sformatf("%s: verdict %0d with a set-point change in the %s",
+                                            name, status[1:0], where));
+    tb_check(var_after == var_before,
+             $sformatf("%s: V moves from %0d to %0d on a flagged group", name, var_before, var_after));
+    tb_check(dec_after[15:0] == dec_before[15:0],
+             $sformatf("%s: OPT_DECISIONS moves on a flagged group", name));
+    if (status[BVR_PE_GROUP_FLAG]) flagged++;
+  end
+
+  $display("RESULT %s: %0d of 8 groups flagged", name, flagged);
+  check_no_fault(0, name);
+  pool_finish(name);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatcher
 // -----------------------------------------------------------------------------
 `BVR_TEST(opt_settle_shed)
@@ -625,6 +1086,11 @@ endtask
 `BVR_TEST(opt_floors_205)
 `BVR_TEST(opt_dt_cmd_first)
 `BVR_TEST(opt_shoot_qualify)
+`BVR_TEST(opt_load_ripple)
+`BVR_TEST(opt_pair_steady_20a)
+`BVR_TEST(opt_pair_steady_60a)
+`BVR_TEST(opt_stalled)
+`BVR_TEST(opt_vset_flag)
 
 if (RAILS == 2) begin : g_pool_4p2_tests
   `BVR_TEST(opt_settle_rail_b)
