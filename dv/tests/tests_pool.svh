@@ -941,6 +941,8 @@ endtask
 
 task automatic test_opt_stalled();
   string       name = "opt_stalled";
+  int          pair_limit;
+  int          pair_shift;
   logic [47:0] start_lh;
   logic [47:0] start_hl;
   logic [31:0] data;
@@ -954,6 +956,7 @@ task automatic test_opt_stalled();
   pool_start_6p(name, POOL_AMPS);
   pool_write_window(1, 8);
   pool_write_pool(8, 1);
+  pool_read_pair_cfg(pair_limit, pair_shift);
   apb_write(BVR_REG_IRQ_STATUS, 32'hFFFF_FFFF);
   start_lh = u_dut.bvr_opt_dt_lh;
   start_hl = u_dut.bvr_opt_dt_hl;
@@ -980,7 +983,8 @@ task automatic test_opt_stalled();
   tb_check(decisions == 0, $sformatf("%s: %0d decisions under the disturbance", name, decisions));
   tb_check(data[BVR_IRQ_STALLED], $sformatf("%s: IRQ_STATUS.STALLED not set", name));
   tb_check(pool_clean_pairs() == 0, $sformatf("%s: a pair passed the pair test", name));
-  foreach (pool_pairs[i]) $display("%s: pair %0d, %s", name, i, pool_pair_text(pool_pairs[i], 0));
+  foreach (pool_pairs[i])
+    $display("%s: pair %0d, %s", name, i, pool_pair_text(pool_pairs[i], pool_pair_bound(pair_limit)));
 
   // No dead time moved: every edge is at its start value at the next result
   @(posedge clk iff u_dut.bvr_pe_verdict_vld === 1'b1);
