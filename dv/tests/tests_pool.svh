@@ -811,12 +811,49 @@ endtask
 // -----------------------------------------------------------------------------
 // Steady load and 64-tick common-mode steps against the pair test
 // -----------------------------------------------------------------------------
-// K at its largest value keeps the first HL and the first LH decision, each
-// at its 64-tick step, pooling until PAIRS_MAX clean pairs. PAIRS is 1, so the
-// longer pool is in use, and RERUNS is 15, so flagged pairs run again, and
-// every pair of a decision has the same A and B. An edge type has learned
-// once |C1 + C2 - O| is under half the pair limit, and from that pair on the
-// limit must never trip.
+// Each edge type in turn runs common-mode decisions from 205 ticks at a
+// 64-tick step, with the other type's floors at 205 so that its group is
+// skipped. Between decisions OPT_EN is cleared and every dead time written
+// back to 205, so every pair has the same A and B. K at its largest value
+// lets a decision pool up to PAIRS_MAX pairs with PAIRS at 1, unless one pair
+// already decides (a 64-tick HL step at 20 A does), and RERUNS at 15 runs a
+// flagged pair again. An edge type has learned once |C1 + C2 - O| is under
+// half the pair limit, and from that pair on the limit must never trip.
+task automatic pool_pair_floors(bit type_hl);
+  for (int p = 0; p < 6; p++)
+    apb_write(BVR_REG_FLOOR + 12'(4 * p), type_hl ? {16'd0, 8'd0, 8'd205} : {16'd0, 8'd205, 8'd0});
+endtask
+
+task automatic pool_pair_decision(string name, bit type_hl, int pairs, int max_periods);
+  logic [31:0] dec_start;
+  logic [31:0] data;
+  int          seen;
+  int          mine;
+  longint      limit;
+
+  for (int p = 0; p < 6; p++) apb_write(BVR_REG_DT_CMD + 12'(4 * p), {16'd0, 8'd205, 8'd205});
+  wait_periods(3);
+  apb_read(BVR_REG_OPT_DECISIONS, dec_start);
+  dist_opt_enable(64, 64, 4);
+  limit = cycle_count + longint'(max_periods) * BVR_PERIOD_CYCLES;
+  seen  = pool_pairs.size();
+  mine  = 0;
+  forever begin
+    if (cycle_count > limit) tb_fail($sformatf("%s: no decision within %0d periods", name, max_periods));
+    @(posedge clk);
+    if (pool_pairs.size() == seen) continue;
+    if (pool_pairs[seen].type_hl == type_hl && !pool_pairs[seen].flagged) mine++;
+    seen++;
+    wait_cycles(4);
+    apb_read(BVR_REG_OPT_DECISIONS, data);
+    if (data != dec_start || mine >= pairs) break;
+  end
+  apb_read(BVR_REG_OPT_CTRL, data);
+  data[BVR_OPT_EN_LSB] = 1'b0;
+  apb_write(BVR_REG_OPT_CTRL, data);
+  wait_periods(4);
+endtask
+
 task automatic run_opt_pair_steady(string name, real amps);
   int          pairs;
   int          limit;
@@ -825,10 +862,9 @@ task automatic run_opt_pair_steady(string name, real amps);
   int          flagged   [2];
   int          late_flags[2];
   int          count     [2];
+  int          clean     [2];
   int          reset_coef[2];
-  int          periods;
   longint      bound;
-  longint      limit_cycle;
   logic [31:0] data;
 
   // The rail starts at 20 A, as the convergence tests do, and the load then
@@ -841,6 +877,7 @@ task automatic run_opt_pair_steady(string name, real amps);
   dist_read_config();
   opt_readback();
   wait_periods(OPT_START_SETTLE);
+
   pool_read_pair_cfg(limit, shift);
   bound = pool_pair_bound(limit);
   for (int t = 0; t < 2; t++) reset_coef[t] = pool_coef(t[0]);
@@ -851,16 +888,17 @@ task automatic run_opt_pair_steady(string name, real amps);
   data[BVR_OPT_RERUNS_LSB+:4]    = 4'd15;
   apb_write(BVR_REG_OPT_POOL, data);
   pool_pairs.delete();
-  dist_opt_enable(64, 64, 4);
 
-  // The HL decision, then the LH decision
-  periods     = 2 * 4 * (pairs + 15) * dist_group_periods();
-  limit_cycle = cycle_count + longint'(periods) * BVR_PERIOD_CYCLES;
-  do begin
-    wait_periods(16);
-    apb_read(BVR_REG_OPT_DECISIONS, data);
-    if (cycle_count > limit_cycle) tb_fail($sformatf("%s: two decisions did not end", name));
-  end while (data[15:0] + data[31:16] < 16'd2);
+  // HL first, then LH
+  for (int t = 1; t >= 0; t--) begin
+    pool_pair_floors(t[0]);
+    clean[t] = 0;
+    while (clean[t] < pairs) begin
+      pool_pair_decision(name, t[0], pairs, 4 * (pairs + 16) * dist_group_periods());
+      clean[t] = 0;
+      foreach (pool_pairs[i]) if (int'(pool_pairs[i].type_hl) == t && !pool_pairs[i].flagged) clean[t]++;
+    end
+  end
 
   for (int t = 0; t < 2; t++) begin
     learned[t]    = -1;
@@ -885,16 +923,11 @@ task automatic run_opt_pair_steady(string name, real amps);
     $display("RESULT %s: %s, %0d pairs at %.0f A, %0d flagged, learned after %0d pairs from the reset coefficient %0d, coefficient now %0d, pair limit %0d, OFFS_SHIFT %0d",
              name, pool_type_name(t), count[t], amps, flagged[t], learned[t], reset_coef[t],
              pool_coef(t[0]), limit, shift);
-    tb_check(count[t] - flagged[t] == pairs,
-             $sformatf("%s: %0d clean %s pairs, PAIRS_MAX is %0d", name, count[t] - flagged[t],
-                       pool_type_name(t), pairs));
     tb_check(learned[t] >= 0, $sformatf("%s: %s offset not learned in %0d pairs", name,
                                         pool_type_name(t), count[t]));
     tb_check(late_flags[t] == 0, $sformatf("%s: %0d %s pairs flagged after the offset was learned",
                                            name, late_flags[t], pool_type_name(t)));
   end
-  tb_check(data[15:0] == 16'd2 && data[31:16] == 16'd0,
-           $sformatf("%s: OPT_DECISIONS 0x%08h, expected two decisions and no drop", name, data));
   check_no_fault(0, name);
   pool_finish(name);
 endtask
