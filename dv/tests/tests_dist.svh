@@ -995,7 +995,6 @@ int          dist_lh_n;
 longint      dist_lh_var;
 longint      dist_lh_var_d;
 logic [1:0]  dist_lh_verdict;
-bit          dist_lh_type;
 
 task automatic dist_lh_close(int decisions_before, int decisions_after, int drops_now);
   string outcome;
@@ -1015,6 +1014,8 @@ task automatic dist_lh_log();
   logic [31:0] status;
   logic [31:0] counts;
   int          decisions_open;
+  int          delta;
+  bit          type_hl;
   dist_lh_open  = 1'b0;
   dist_lh_count = 0;
   while (dist_lh_log_on) begin
@@ -1022,13 +1023,14 @@ task automatic dist_lh_log();
     if (rst_n !== 1'b1) dist_lh_open = 1'b0;
     if (u_dut.bvr_opt_group_start === 1'b1 && u_dut.bvr_opt_group_first === 1'b1 &&
         u_dut.bvr_pe_busy !== 1'b1) begin
-      dist_lh_type  = u_dut.bvr_opt_group_type;
-      dist_lh_delta = int'($signed(u_dut.bvr_opt_group_delta));
+      type_hl = u_dut.bvr_opt_group_type;
+      delta   = int'($signed(u_dut.bvr_opt_group_delta));
       apb_read(BVR_REG_OPT_STATUS, status);
       apb_read(BVR_REG_OPT_DECISIONS, counts);
       if (dist_lh_open) dist_lh_close(decisions_open, int'(counts[15:0]), int'(counts[31:16]));
-      dist_lh_open = !dist_lh_type;
+      dist_lh_open = !type_hl;
       if (dist_lh_open) begin
+        dist_lh_delta       = delta;
         decisions_open      = int'(counts[15:0]);
         dist_lh_drops       = int'(counts[31:16]);
         dist_lh_group       = int'(status[BVR_OPT_GROUP_LSB+:5]);

@@ -800,7 +800,7 @@ task automatic test_opt_load_ripple();
   flagged = 0;
   foreach (pool_pairs[i]) if (pool_pairs[i].flagged) flagged++;
   apb_read(BVR_REG_OPT_DECISIONS, data);
-  $display("RESULT %s: %0d pairs, %0d flagged by the pair test, %0d accepts, %0d decisions, %0d drops, pair limit %0d mW x 0.1",
+  $display("RESULT %s: %0d pairs, %0d flagged by the pair test, %0d accepts, %0d decisions, %0d drops, pair limit %0d (0.1 mW)",
            name, pool_pairs.size(), flagged, accepts, data[15:0], data[31:16], limit);
   tb_check(flagged > 0, $sformatf("%s: no pair flagged by the ripple", name));
   dist_summary(name);
