@@ -1003,10 +1003,15 @@ task automatic dist_lh_close(int decisions_before, int decisions_after, int drop
   else if (drops_now != dist_lh_drops) outcome = "dropped at the rerun limit";
   else if (decisions_after != decisions_before) outcome = "inconclusive";
   else outcome = "dropped by an event";
-  $display("[%0d] LH decision %0d: group %0d, step %0d, delta %0d, pairs %0d, flagged pairs %0d, flagged groups %0d, S %0d, n %0d, V %0d, V_D %0d, verdict %0d, %s",
-           cycle_count, dist_lh_count, dist_lh_group, dist_lh_step, dist_lh_delta, dist_lh_pairs,
-           dist_lh_pair_flags, dist_lh_group_flags, dist_lh_sum, dist_lh_n, dist_lh_var,
-           dist_lh_var_d, dist_lh_verdict, outcome);
+  if (dist_lh_pairs == 0)
+    $display("[%0d] LH decision %0d: group %0d, step %0d, delta %0d, no clean pair, flagged pairs %0d, flagged groups %0d, %s",
+             cycle_count, dist_lh_count, dist_lh_group, dist_lh_step, dist_lh_delta,
+             dist_lh_pair_flags, dist_lh_group_flags, outcome);
+  else
+    $display("[%0d] LH decision %0d: group %0d, step %0d, delta %0d, pairs %0d, flagged pairs %0d, flagged groups %0d, S %0d, n %0d, V %0d, V_D %0d, verdict %0d, %s",
+             cycle_count, dist_lh_count, dist_lh_group, dist_lh_step, dist_lh_delta, dist_lh_pairs,
+             dist_lh_pair_flags, dist_lh_group_flags, dist_lh_sum, dist_lh_n, dist_lh_var,
+             dist_lh_var_d, dist_lh_verdict, outcome);
   dist_lh_count++;
 endtask
 
