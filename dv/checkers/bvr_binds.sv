@@ -156,7 +156,11 @@ bind bvr_top bvr_opt_ref #(
     .bvr_opt_group_abort(bvr_opt_group_abort),
     .bvr_pe_group_begin(bvr_pe_group_begin),
     .bvr_pe_verdict_vld(bvr_pe_verdict_vld),
-    .bvr_pe_verdict    (bvr_pe_verdict)
+    .bvr_pe_verdict    (bvr_pe_verdict),
+    .bvr_opt_group_rail(bvr_opt_group_rail),
+    .bvr_opt_group_type(bvr_opt_group_type),
+    .bvr_opt_group_delta(bvr_opt_group_delta),
+    .bvr_pe_pair_flag  (bvr_pe_pair_flag)
 );
 
 // -----------------------------------------------------------------------------
