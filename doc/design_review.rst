@@ -465,3 +465,103 @@ model.
      - ``6p opt_shoot_a_window``, ``4p2 opt_shoot_rail_b`` and ``6p
        opt_shoot_qualify`` (model), ``unit-dtopt dtopt_shoot_other``,
        ``6p shoot_outside_group``
+
+5. Fourth Review
+================
+
+After the pooled decisions, a 5 A load toggling near the window rate left
+common-mode LH at 188 ticks against an optimum of 11 to 13, a load ramp that
+turns round inside a group left a residue of -5.7 sigma unflagged, and a flag
+caused by a group's own B setting could repeat on every rerun. A pair load
+test against the difference of the two contrasts, a rerun limit that only
+drops and moves on, and a longer pool for every decision at its largest step
+were proposed and reviewed, and the review broke them as below. The fixes are
+in the Interface Specification, sections 10 and 11. The state column of each
+row says what the last runs showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 7 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-35
+     - The mid-pulse phase-current reading moves with the dead-time step
+       (about 310 mW at a 64-tick step at 20 A), so the group contrast limit
+       sits at 400 mW and a turnaround biasing dP by 47 mW passes. A test on
+       C1 - C2 cancels the offset but tests the wrong quantity, because the
+       pair's bias is (C1 + C2) over the efficiency, so a 0.1 A ripple at
+       420 Hz is never flagged.
+     - High
+     - A loose group limit (``PE_CONTRAST``) stays for gross events. Every
+       completed pair is tested on ``|C1 + C2 - O|`` against ``PAIR_LIMIT``,
+       with ``O`` a learned coefficient per rail and edge type times the
+       pair's summed B - A difference, learned by a normalized sign step from
+       every pair that no group flag touched, kept through band changes. A
+       flagged pair leaves the pool and runs again as one rerun. Not yet
+       effective: the measured offset is far from linear in the dead time
+       (it changes sign between neighbouring LH steps at 20 A), so a pair
+       limit that a steady load never trips (250 mW) is above the bias of
+       the ripple (97 mW seen) and of the turnaround pair (85 mW seen).
+     - ``6p opt_pair_steady_20a`` and ``_60a`` (64-tick steps never
+       flagged), ``unit-pwrest pwrest_pair``, ``pwrest_offset`` (learning
+       from its reset value and across a band change); ``6p
+       opt_load_ripple`` and ``6p opt_load_ramp`` fail and are listed as
+       known failures
+   * - DR-36
+     - A flag caused by the group's own B setting repeats on every rerun, so
+       the decision never ends. A limit that only drops and moves on brings
+       the same group back with the same flag, and CONVERGED either never
+       sets or sets on drops.
+     - High
+     - At most ``RERUNS`` reruns of flagged groups or pairs (reset 4). The
+       next flag drops the decision with no move, halves the step without a
+       reversal, leaves the convergence count alone, counts in ``DROPS`` and
+       passes the turn. ``CONV_R`` drops in a row set the rail's ``STALLED``
+       bit and interrupt, cleared by the next decision with a verdict.
+     - ``unit-dtopt dtopt_rerun_limit``, ``dtopt_pair_flag``,
+       ``dtopt_stall``, ``6p opt_stalled`` (every pair flagged, STALLED set,
+       CONVERGED clear, no dead time moved), proof ``dtopt_move`` (a drop
+       at the rerun limit moves no dead time, no move without a verdict)
+   * - DR-37
+     - The running variance comes from Z, which is blind to a disturbance
+       near the window rate (Var Z / Var dP falls from 5 to about 0.26 at 15%
+       from it), so ripple or a toggle there passes the test about half of
+       the time.
+     - High
+     - A second running variance ``V_D`` from each clean pair's
+       ``D = dP1 - dP2``, scaled by 5/2 to the scale of ``V``, and the test
+       uses ``max(V, V_D)``.
+     - ``unit-pwrest pwrest_vard`` (model); the off-rate disturbance runs
+       ``6p dist_long_toggle_above``, ``_below``, ``dist_long_ripple_above``
+       and ``_below`` are on the ``make long`` list and were not run
+   * - DR-38
+     - A VSET ramp on a regulating rail inside a group moves input power by
+       about 2.2 W while the error stays in band and the contrast stays
+       flat.
+     - Medium
+     - A change of a regulating rail's set-point code flags the window, from
+       W1's settle to the end of W4.
+     - ``6p opt_vset_flag`` (a write in each settle and each window, 8 of 8
+       flagged, no verdict, V unchanged, model), ``unit-pwrest
+       pwrest_vset``
+   * - DR-39
+     - A common-mode decision at the largest step ends inconclusive after
+       two pairs under a noise-raising disturbance, counts as the first
+       reversal, and the group converges next to its power-on setting. A
+       longer pool for every decision at its maximum step would also catch
+       every first trim decision.
+     - Medium
+     - Common-mode decisions at ``MAX_STEP`` pool up to ``PAIRS_MAX`` pairs
+       (reset 8), trim stops at ``PAIRS``, and looks beyond ``PAIRS`` test
+       against ``k`` raised by 23/16 from a constant table
+       (``bvr_look_gen.py`` computes the false-verdict rate by numerical
+       integration: 0.492% for two looks at k = 3, 0.496% for eight looks
+       with the table, 1.27% without it).
+     - ``unit-dtopt dtopt_long_pool``, ``dtopt_trim_pool``, ``unit-pwrest
+       pwrest_look`` (model), ``6p opt_pair_steady_20a`` (a pool past
+       ``PAIRS``); ``6p dist_long_toggle`` logs every LH decision and was
+       not run
