@@ -142,11 +142,40 @@ module bvr_seq_rail #(
   end
 
   // ---------------------------------------------------------------------------
+  // OV in soft start
+  // ---------------------------------------------------------------------------
+  // A rail restarted from below 0 V overshoots a ramp code of a few mV by
+  // about the depth it started from, because near 0 V the phases shed the
+  // current that lifted the output only slowly. On a rising ramp an OV
+  // therefore also needs the output above the target, or a full-scale error,
+  // beyond which the window cannot see. The verdict on each sample is held,
+  // because the OV cause arrives a cycle after the sample that raised it.
+  localparam integer HEAD_W = BVR_VSET_W + 2;
+
+  reg                      ov_taken_q;
+  wire signed [HEAD_W-1:0] err_mv = {
+    {(HEAD_W - BVR_ERR_W - 1) {verr_i[BVR_ERR_W-1]}}, verr_i, 1'b0
+  };
+  wire signed [HEAD_W-1:0] headroom = $signed({2'b00, target_i}) - $signed({2'b00, vset_q});
+  wire                     ramp_up = (state_q == BVR_RAIL_SOFT_START) && (vset_q < target_i);
+  wire                     ov_above = !ramp_up || (err_mv > headroom) || (verr_i == 8'h7F);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ov_taken_q <= 1'b1;
+    end else if (err_vld_i) begin
+      ov_taken_q <= ov_above;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Fault latch
   // ---------------------------------------------------------------------------
   // Only a stage fault is taken outside soft start and regulation, so an
   // undervoltage behind an OV crowbar does not turn the crowbar into all-off.
-  wire [BVR_FAULTS-1:0] cause_all = cause_i | ({{(BVR_FAULTS - 1) {1'b0}}, frz_hit_q} << BVR_FLT_ERR_FROZEN);
+  wire [BVR_FAULTS-1:0] ov_mask = ~({{(BVR_FAULTS - 1) {1'b0}}, !ov_taken_q} << BVR_FLT_OV);
+  wire [BVR_FAULTS-1:0] cause_all = (cause_i & ov_mask) |
+      ({{(BVR_FAULTS - 1) {1'b0}}, frz_hit_q} << BVR_FLT_ERR_FROZEN);
   wire [BVR_FAULTS-1:0] fault_set = cause_all & (running ? {BVR_FAULTS{1'b1}} : STAGE_BIT);
   wire [BVR_FAULTS-1:0] fault_d = (fault_q & ~fault_clr_i) | fault_set;
   wire fault_new = |(fault_set & ~fault_q);

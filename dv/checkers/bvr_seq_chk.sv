@@ -36,6 +36,7 @@ module bvr_seq_chk #(
   localparam int DUTY_MAX = 16383;
   localparam int SETTLE_TIMEOUT = 255;
   localparam int FALL_CODES = 2;
+  localparam int OV_BIT = 1;
   localparam real PRESET_TOL_REL = 0.004;
   localparam real PRESET_TOL_ABS = 2.0;
 
@@ -241,6 +242,23 @@ module bvr_seq_chk #(
     a_regulate_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
         state_was == SOFT_START && state == REGULATE |-> exit_allowed);
+
+    // OV on a rising ramp needs the output above the target, or a full-scale
+    // error, on the sample that raised it
+    logic ov_above_seen;
+    wire signed [11:0] err_mv_now = 12'(2 * int'(verr_now));
+    wire signed [11:0] headroom_now = $signed({2'b00, target}) - $signed({2'b00, vset});
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) ov_above_seen <= 1'b1;
+      else if (bvr_fe_err_vld_i[r])
+        ov_above_seen <= !(state == SOFT_START && vset < target) || (err_mv_now > headroom_now) ||
+                         (verr_now == 8'sd127);
+    end
+
+    a_ov_soft_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_was == SOFT_START && !fault_was[OV_BIT] && fault[OV_BIT] |-> ov_above_seen);
 
     a_vset_slew :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -629,6 +629,7 @@ module seqopt_harness #(
       "seq_frozen":     test_seq_frozen();
       "seq_track":      test_seq_track();
       "seq_exit":       test_seq_exit();
+      "seq_ov_ramp":    test_seq_ov_ramp();
       "dtopt_random":   test_dtopt_random();
       "dtopt_ceiling":  test_dtopt_ceiling();
       default:          fail($sformatf("unknown test '%s'", test_name));

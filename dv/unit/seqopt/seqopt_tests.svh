@@ -228,11 +228,13 @@ task automatic test_seq_fault();
     clear_faults(r, 8'hFF);
     expect_eq("state after clear in off", state_of(r), OFF);
 
-    // Overvoltage alone crowbars
+    // Overvoltage alone crowbars, here on a full-scale sample because the
+    // code is still below the target
     regs_rail_en[r] = 1'b1;
     wait_restart(r);
     expect_eq("state after enable", state_of(r), SOFT_START);
     past_boundary();
+    err_sample(r, 127, 1000);
     pulse_cause(r, FLT_OV);
     expect_eq("state after OV", state_of(r), FAULT);
     expect_eq("crowbar after OV", int'(seq_crowbar[r]), 1);
@@ -747,4 +749,70 @@ task automatic test_seq_exit();
   for (int r = 0; r < RAILS; r++) expect_eq("state after the timeout", state_of(r), REGULATE);
   regs_rail_en = '0;
   step();
+endtask
+
+// ---------------------------------------------------------------------------
+// OV on a rising soft-start ramp
+// ---------------------------------------------------------------------------
+// While the code rises towards the target, an OV cause is taken only when the
+// latest sample shows the output above the target or reads full scale.
+task automatic ov_ramp_expect(int r, int code, bit taken, string what);
+  err_sample(r, code, 1000);
+  pulse_cause(r, FLT_OV);
+  expect_eq({what, ": state"}, state_of(r), taken ? FAULT : SOFT_START);
+  expect_eq({what, ": fault"}, int'(fault_of(r)), taken ? (1 << FLT_OV) : 0);
+  expect_eq({what, ": crowbar"}, int'(seq_crowbar[r]), taken ? 1 : 0);
+endtask
+
+task automatic ov_ramp_restart(int r);
+  clear_faults(r, 8'hFF);
+  for (int i = 0; i < 16 * PERIOD; i++) step();
+  wait_restart(r);
+  expect_eq("state after the restart", state_of(r), SOFT_START);
+  past_boundary();
+endtask
+
+task automatic test_seq_ov_ramp();
+  for (int r = 0; r < RAILS; r++) begin
+    target[r] = 10'd800;
+    slew[r]   = 8'd255;
+  end
+  step(7);
+  sync_rail_en = '1;
+  regs_rail_en = '1;
+  for (int r = 0; r < RAILS; r++) begin
+    wait_restart(r);
+    expect_eq("state after enable", state_of(r), SOFT_START);
+    past_boundary();
+
+    // Far below the target the window decides
+    ov_ramp_expect(r, 126, 1'b0, "252 mV above a code of a few mV");
+    ov_ramp_expect(r, 127, 1'b1, "full scale");
+
+    // Near the target the target decides
+    target[r] = 10'(vset_of(r) + 40);
+    ov_ramp_restart(r);
+    target[r] = 10'(vset_of(r) + 40);
+    step();
+    ov_ramp_expect(r, 20, 1'b0, "output at the target");
+    ov_ramp_expect(r, 21, 1'b1, "output 2 mV above the target");
+
+    // In regulation the code alone decides
+    clear_faults(r, 8'hFF);
+    target[r] = 10'(vset_of(r));
+    for (int i = 0; i < 16 * PERIOD; i++) step();
+    for (int i = 0; i < 300 * PERIOD && state_of(r) != REGULATE; i++) begin
+      err_vld[r] = (i % 16 == 0);
+      verr[r]    = '0;
+      step();
+      err_vld[r] = 1'b0;
+    end
+    expect_eq("state before the OV in regulation", state_of(r), REGULATE);
+    err_sample(r, 3, 1000);
+    pulse_cause(r, FLT_OV);
+    expect_eq("state after OV in regulation", state_of(r), FAULT);
+    clear_faults(r, 8'hFF);
+    regs_rail_en[r] = 1'b0;
+    step(2);
+  end
 endtask
