@@ -386,10 +386,15 @@ margin that stay stable at the soft-start gain (section 5.2), follow the
 soft-start ramp of 1 mV per period at that gain within 20 error codes, and
 hold a load step of 5 A per phase within 24 mV in a time-domain model of the
 phases. The six-phase bank must also restart without more than 129 mV of
-overshoot from an output 46 mV below a set-point code of 0, which is how a
-restart after an OV crowbar and discharge begins. Of these banks it takes the
-one that moves the duty least for an error code toggling at the sample rate,
-and within 10 % of that the one with the strongest integral term.
+overshoot from an output 46 mV below a set-point code of 0. The four- and
+two-phase banks must restart after an OV crowbar without an OV. In that model
+the output starts 150 mV below a code of 0 with no load, which covers the
+147 mV measured on rail B after a crowbar from 1.2 V, and the code ramps
+towards 0.8 V at the soft-start gain. No error sample may then be taken as OV
+under the soft-start rule of section 7.2, so the overshoot must stay inside
+the error window. Of these banks it takes the one that moves the duty least
+for an error code toggling at the sample rate, and within 10 % of that the one
+with the strongest integral term.
 
 The table below gives the reset banks and their figures on that model. The
 duty moves are in ticks for one error code at full phase count: the move at
@@ -401,8 +406,8 @@ Rail      B0      B1     B2      A1  A2   A3  SHIFT  Crossover  Phase   Gain    
                                                                 margin  margin
 ========  ======  =====  ======  ==  ===  ==  =====  =========  ======  =======  ====  ========  ========
 6 phases  -10804  21105  -10307  9   -7   2   2      124 kHz    50 deg  11.5 dB  169   120       0.38
-4 phases  -13351  26068  -12724  42  -38  12  4      85 kHz     51 deg  6.5 dB   52    30        0.22
-2 phases  -12743  24202  -11488  19  -17  6   3      55 kHz     51 deg  6.0 dB   100   61        0.60
+4 phases  -7143   13910  -6772   9   -7   2   2      85 kHz     50 deg  12.2 dB  112   79        0.31
+2 phases  -13572  26108  -12556  17  -13  4   3      55 kHz     53 deg  13.0 dB  106   78        0.42
 ========  ======  =====  ======  ==  ===  ==  =====  =========  ======  =======  ====  ========  ========
 
 Software can load any other bank through the shadow registers.
@@ -484,6 +489,35 @@ OFF and FAULT. The other causes are ignored in OFF and FAULT, so an undervoltage
 behind an OV crowbar cannot turn the crowbar into all-off. A rail in FAULT is
 all-off unless OV is its only cause, in which case it is crowbarred.
 ``OC_PERSIST`` = 0 and ``UV_COUNT`` = 0 act as 1.
+
+The OV check compares each error with the code it was taken against. On a
+rising soft-start ramp, that is in SOFT_START with the code below ``TARGET``,
+an OV latches only if the latest error sample of the rail also shows the
+output above ``TARGET`` (an error above ``(TARGET - code) / 2`` codes) or reads
+full scale (+127). In soft start the OV level is therefore the higher of the
+code plus ``OV_THR`` and ``TARGET``, but never more than 254 mV above the code,
+the top of the error window. It is never above the level in REGULATE, so a
+real overvoltage in soft start is still crowbarred. The table below gives the
+OV level for each case.
+
+=================================  ==========================================
+Rail and code                      OV when the output is above
+=================================  ==========================================
+REGULATE, or code at or above      code + ``OV_THR``
+``TARGET`` in SOFT_START
+SOFT_START, code below ``TARGET``  max(code + ``OV_THR``, ``TARGET``), at most
+                                   code + 254 mV
+=================================  ==========================================
+
+The rule allows a restart from below 0 V. When the gates of a crowbarred rail
+turn off, the current that the crowbar built returns through the high-side
+body diodes and draws the output down, 112 mV below ground on rail A from
+1.0 V and 147 mV on rail B from 1.2 V. The code cannot follow the output below
+0, so the compensator starts on a large negative error and lifts the output
+with tens of amperes, which near 0 V the phases shed only at ``Vout / L``. The
+output then overshoots a code of a few mV by more than ``OV_THR`` while it is
+still far below ``TARGET``. The reset banks of section 6.3 keep that overshoot
+inside the error window.
 
 8. Sequencer
 ============

@@ -56,16 +56,29 @@ RESTART_DIP      = 46e-3
 RESTART_OVER_MAX = 129e-3
 RESTART_PERIODS  = 120
 
+# Restart after an OV crowbar: when the gates turn off, the current that the
+# crowbar built returns through the body diodes and leaves the output below
+# 0 V (147 mV on the two-phase rail of the 4+2 build after an OV from 1.2 V).
+# Soft start then ramps from a code of 0, which cannot follow the output below
+# ground. On a rising ramp OV needs the output above the target or a full-scale
+# error, so the overshoot must stay inside the error window above the code.
+CROWBAR_DIP     = 150e-3
+OV_THR_CODES    = 50
+ERR_FULL        = 127
+CROWBAR_PERIODS = 120
+
 # Candidate grid: pole radius, and zero frequencies as fractions of crossover
 POLE_RADIUS  = (0.3, 0.9)
 ZERO_LOW     = (0.08, 0.12, 0.16, 0.2, 0.25, 0.3, 0.4)
 ZERO_HIGH    = (0.16, 0.2, 0.25, 0.3, 0.4, 0.5, 0.7, 1.0, 1.4)
 
-# Rails: name, full phase count, crossover candidates, load step, restart check
+# Rails: name, full phase count, crossover candidates, load step, and the
+# restart checks applied in the selection. The six-phase bank was chosen on the
+# earlier restart check and is reported against the crowbar restart.
 RAILS = (
-    ("6P", 6, (110e3, 125e3, 140e3), (20.0, 50.0), True),
-    ("4P", 4, (70e3, 85e3, 100e3, 115e3), (10.0, 30.0), False),
-    ("2P", 2, (40e3, 55e3, 70e3), (5.0, 15.0), False),
+    ("6P", 6, (110e3, 125e3, 140e3), (20.0, 50.0), True, False),
+    ("4P", 4, (70e3, 85e3, 100e3, 115e3), (10.0, 30.0), False, True),
+    ("2P", 2, (40e3, 55e3, 70e3), (5.0, 15.0), False, True),
 )
 
 FIELDS = ("B0", "B1", "B2", "A1", "A2", "A3", "SHIFT")
@@ -323,13 +336,70 @@ def restart_overshoot(rail, bank):
     return worst
 
 
+def crowbar_restart(rail, bank):
+    """Soft start from CROWBAR_DIP below a code of 0 towards VOUT with no load.
+    Returns the highest output, the highest error code, the highest error code
+    that the OV check of a rising ramp would take, and whether OV trips."""
+    phases = rail.phases
+    offsets, starts, slot_of_request = rail_timing(phases)
+    soft_shift = int(round(np.log2(1.0 / SOFT_GAIN)))
+    target = int(round(VOUT * 1e3))
+
+    coef = np.array(bank[0:6], dtype=np.int64)
+    u_preset = UMIN * int(U_PER_TICK)
+    errors = [0, 0]
+    outputs = [u_preset] * 3
+    first = True
+    duty = UMIN
+    current = [0.0] * phases
+    v_cap = -CROWBAR_DIP
+    code = 0
+    hs_begin = [None] * phases
+    hs_end = [None] * phases
+    queue = []
+    v_high, err_high, taken_high = -np.inf, -ERR_FULL - 1, -ERR_FULL - 1
+    over_before, tripped = False, False
+    for c in range(CROWBAR_PERIODS * PERIOD_CYC):
+        if c % PERIOD_CYC == 0 and c > 0 and code < target:
+            code += 1
+        v_out = v_cap + ESR * sum(current)
+        v_high = max(v_high, v_out)
+
+        # error sample, OV check of a rising ramp, soft-start gain
+        if (c % PERIOD_CYC) in slot_of_request:
+            err = int(np.clip(np.round((v_out - code * 1e-3) / ERR_LSB), -ERR_FULL - 1, ERR_FULL))
+            err_high = max(err_high, err)
+            taken = code >= target or 2 * err > target - code or err == ERR_FULL
+            if taken:
+                taken_high = max(taken_high, err)
+            over = err > OV_THR_CODES
+            tripped = tripped or (over and over_before and taken)
+            over_before = over
+            queue.append((c + READY_CYC, (err * ERR_SCALE) >> soft_shift))
+        while queue and queue[0][0] == c:
+            e = queue.pop(0)[1]
+            if first:
+                total = int(coef[0] * e + (u_preset << bank[6]))
+                u = min(max(total >> bank[6], UMIN * 256), UMAX * 256)
+                first = False
+            else:
+                u = comp_update(coef, bank[6], e, errors, outputs)
+            errors = [e, errors[0]]
+            outputs = [u, outputs[0], outputs[1]]
+            duty = u >> 8
+
+        switch_phases(c, duty, offsets, starts, hs_begin, hs_end, current, v_out)
+        v_cap += sum(current) / C_OUT * T_CLK
+    return v_high, err_high, taken_high, tripped
+
+
 # -----------------------------------------------------------------------------
 # Selection
 # -----------------------------------------------------------------------------
-def design(name, phases, crossovers, loads, restart):
-    """Among the banks that meet the margins and the load step, and whose duty
-    move at the Nyquist rate is within QUIET_SPAN of the quietest one, the
-    bank with the strongest integral term."""
+def design(name, phases, crossovers, loads, restart, crowbar):
+    """Among the banks that meet the margins, the load step and the restart
+    checks, and whose duty move at the Nyquist rate is within QUIET_SPAN of the
+    quietest one, the bank with the strongest integral term."""
     rail = Rail(phases)
     found = candidates(rail, crossovers)
     found.sort(key=lambda item: (ticks_per_code(item[0])[1], -item[1][1]))
@@ -346,6 +416,8 @@ def design(name, phases, crossovers, loads, restart):
             continue
         if restart and restart_overshoot(rail, bank) > RESTART_OVER_MAX:
             continue
+        if crowbar and crowbar_restart(rail, bank)[3]:
+            continue
         if quiet is None:
             quiet = nyquist
         if chosen is None or integral > chosen[0]:
@@ -358,6 +430,7 @@ def design(name, phases, crossovers, loads, restart):
 def report(name, rail, bank, result, step, loads):
     fc, pm, gm, gr = result
     kick, nyquist, integral = ticks_per_code(bank)
+    crowbar = crowbar_restart(rail, bank)
     lines = [
         "%s bank %s" % (name, ", ".join("%s %d" % item for item in zip(FIELDS, bank))),
         "  sample period %.3f us, delay %.1f ns" % (rail.t_sample * 1e6, rail.delay * 1e9),
@@ -370,6 +443,9 @@ def report(name, rail, bank, result, step, loads):
         "  %.0f to %.0f A step, worst deviation %.1f mV" % (loads[0], loads[1], step * 1e3),
         "  restart %.0f mV below the set point, overshoot %.1f mV"
         % (RESTART_DIP * 1e3, restart_overshoot(rail, bank) * 1e3),
+        "  restart after a crowbar from %.0f mV below 0 V: output up to %.1f mV, error up to %d "
+        "codes, %s" % (CROWBAR_DIP * 1e3, crowbar[0] * 1e3, crowbar[1],
+                       "OV trips" if crowbar[3] else "no OV"),
     ]
     sys.stderr.write("\n".join(lines) + "\n")
 
@@ -380,8 +456,8 @@ def verilog_value(value, width):
 
 def main():
     banks = []
-    for name, phases, crossovers, loads, restart in RAILS:
-        rail, bank, result, step = design(name, phases, crossovers, loads, restart)
+    for name, phases, crossovers, loads, restart, crowbar in RAILS:
+        rail, bank, result, step = design(name, phases, crossovers, loads, restart, crowbar)
         report(name, rail, bank, result, step, loads)
         banks.append((name, phases, bank, result))
 

@@ -12,13 +12,13 @@ localparam [BVR_RST_BANK_W-1:0] BVR_RST_BANK_6P = {
   5'd2, 16'sd2, -16'sd7, 16'sd9, -16'sd10307, 16'sd21105, -16'sd10804
 };
 
-// 4 phases: 85 kHz crossover, 51 degrees phase margin, 6.5 dB gain margin
+// 4 phases: 85 kHz crossover, 50 degrees phase margin, 12.2 dB gain margin
 localparam [BVR_RST_BANK_W-1:0] BVR_RST_BANK_4P = {
-  5'd4, 16'sd12, -16'sd38, 16'sd42, -16'sd12724, 16'sd26068, -16'sd13351
+  5'd2, 16'sd2, -16'sd7, 16'sd9, -16'sd6772, 16'sd13910, -16'sd7143
 };
 
-// 2 phases: 55 kHz crossover, 51 degrees phase margin, 6.0 dB gain margin
+// 2 phases: 55 kHz crossover, 53 degrees phase margin, 13.0 dB gain margin
 localparam [BVR_RST_BANK_W-1:0] BVR_RST_BANK_2P = {
-  5'd3, 16'sd6, -16'sd17, 16'sd19, -16'sd11488, 16'sd24202, -16'sd12743
+  5'd3, 16'sd4, -16'sd13, 16'sd17, -16'sd12556, 16'sd26108, -16'sd13572
 };
 
