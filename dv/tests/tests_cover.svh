@@ -171,7 +171,7 @@ task automatic test_cover_faults_b();
   apb_write(BVR_REG_FLOOR + 12'd16, 32'h0000_0000);
   cover_restart_b(BVR_FLT_SHOOT, "rail B shoot-through at 205");
 
-  // Overvoltage, crowbar, last because its restart is a known failure
+  // Overvoltage, crowbar
   u_err_adc.force_code(rail, PROT_OV_CODE, 1000);
   prot_expect_fault(1, BVR_FLT_OV, 1'b1, 4, "rail B OV");
   u_err_adc.force_code(rail, 0, 0);
