@@ -307,6 +307,45 @@ task automatic test_ov_restart_b_charged();
 endtask
 
 // -----------------------------------------------------------------------------
+// Overvoltage on a rising soft-start ramp
+// -----------------------------------------------------------------------------
+// Rail B ramps from 0 V towards 1.0 V. At a code of 600 mV its output is lifted
+// 150 mV above the target, which must crowbar although the code is far below.
+localparam int  OVSS_MV     = 1000;
+localparam int  OVSS_AT_MV  = 600;
+localparam real OVSS_STEP_V = 0.15;
+
+task automatic test_ov_soft_start_b();
+  longint limit;
+  string  what;
+
+  what = "rail B OV in soft start";
+  reset_dut(8);
+  wait_cycles(8);
+  apb_write(BVR_REG_IRQ_ENABLE, 32'h1F);
+  set_load(0, OVR_OTHER_AMPS[0]);
+  set_load(1, OVR_LOAD_A);
+  two_enable(0, OVR_MV[0]);
+  two_wait_regulate(2'b01, OVR_MV[0]);
+  two_enable(1, OVSS_MV);
+  prot_wait_state(1, BVR_RAIL_SOFT_START, 40, what);
+
+  limit = cycle_count + 64'(OVSS_AT_MV + 100) * BVR_PERIOD_CYCLES;
+  while (int'(bvr_vset_code_o[10+:10]) < OVSS_AT_MV) begin
+    if (rail_state(1) != BVR_RAIL_SOFT_START || cycle_count > limit)
+      tb_fail($sformatf("%s: rail B in state %0d at a code of %0d mV", what, rail_state(1),
+                        bvr_vset_code_o[10+:10]));
+    @(posedge clk);
+  end
+
+  u_plant.precharge(1, 1.0e-3 * real'(OVSS_MV) + OVSS_STEP_V);
+  prot_expect_fault(1, BVR_FLT_OV, 1'b1, 4, what);
+  $display("RESULT %s: output lifted to %.3f V at a code of %0d mV, crowbarred", what,
+           1.0e-3 * real'(OVSS_MV) + OVSS_STEP_V, int'(bvr_vset_code_o[10+:10]));
+  check_no_fault(0, what);
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 `define BVR_START_4P2_TESTS \
@@ -315,4 +354,5 @@ endtask
   `BVR_TEST(ov_restart_a_discharged) \
   `BVR_TEST(ov_restart_a_charged) \
   `BVR_TEST(ov_restart_b_discharged) \
-  `BVR_TEST(ov_restart_b_charged)
+  `BVR_TEST(ov_restart_b_charged) \
+  `BVR_TEST(ov_soft_start_b)
