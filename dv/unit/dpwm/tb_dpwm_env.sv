@@ -201,6 +201,7 @@ module tb_dpwm_env #(
   bit m_pre         [PH];
 
   bit m_pend        [PH];
+  bit m_late        [PH];
   int m_latch_cyc   [PH];
   int s_fine        [PH];
   bit s_on          [PH];
@@ -228,6 +229,7 @@ module tb_dpwm_env #(
   int cov_all_off   [ 5];
   int cov_delayed;
   int cov_skip;
+  int cov_late_skip;
   int cov_shed;
   int cov_add;
   int cov_d_min;
@@ -263,6 +265,28 @@ module tb_dpwm_env #(
   int periods;
   int debug_phase;
 
+  // Offset return after a late start
+  localparam int RETURN_LIMIT = 971;
+  localparam int RETURN_HOLD = 6 * PERIOD;
+  localparam int RETURN_SETTLE = 5 * PERIOD;
+
+  typedef struct {
+    bit [5:0] from_on;
+    bit [5:0] to_on;
+    int       duty;
+  } move_t;
+
+  move_t moves        [ $];
+  int    move_index;
+  int    move_timer;
+  bit    move_running;
+  bit    moves_done;
+  int    move_change;
+  int    move_skips;
+  int    move_delays;
+  int    first_on     [PH];
+  bit    r_hs         [PH];
+
   task automatic model_reset();
     m_cnt    = 0;
     m_pidx   = 0;
@@ -283,6 +307,7 @@ module tb_dpwm_env #(
       m_req[k]        = 0;
       m_pre[k]        = 0;
       m_pend[k]       = 0;
+      m_late[k]       = 0;
       m_skip[k]       = 0;
       m_alive[k]      = 0;
       m_ls_on_tick[k] = -100000;
@@ -313,11 +338,27 @@ module tb_dpwm_env #(
     m_st[k]         = ST_LS;
   endtask
 
+  // Crowbar drops a pending start
+  task automatic drop_start(int k);
+    m_pend[k] = 0;
+    m_late[k] = 0;
+  endtask
+
+  // A start due while late that cannot go is dropped with LS left on, and it
+  // also absorbs a skip asked for by a cut because that cycle is skipped anyway.
+  task automatic late_skip_start(int k);
+    m_pend[k] = 0;
+    m_late[k] = 0;
+    m_skip[k] = 0;
+    cov_late_skip++;
+  endtask
+
   // Advance the model from cycle m-1 to cycle m
   task automatic model_step();
     int base;
     int old_st;
     bit aoff, cbar, cut;
+    bit arrive, ls_ok_now, late_skip;
 
     base  = 32 * cyc;
 
@@ -348,6 +389,13 @@ module tb_dpwm_env #(
       m_start[k] = 0;
 
       m_hs_cut[k] = aoff || ((cut || cbar) && old_st == ST_HS);
+
+      // Second early start after a delayed one
+      arrive = m_pend[k] && (cyc == m_latch_cyc[k] + L_LATCH) && !cbar;
+      ls_ok_now = (old_st == ST_OFF) ||
+          (old_st == ST_LS && base + s_fine[k] - m_ls_on_tick[k] >= 32 + m_ls_mp[k]);
+      late_skip = arrive && m_late[k] && !ls_ok_now;
+
       if (cut) cov_cut[old_st]++;
       if (cbar) cov_crowbar[old_st]++;
       if (aoff) cov_all_off[old_st]++;
@@ -363,6 +411,7 @@ module tb_dpwm_env #(
         end
         m_st[k]    = ST_OFF;
         m_pend[k]  = 0;
+        m_late[k]  = 0;
         m_skip[k]  = 0;
         m_alive[k] = 0;
       end else begin
@@ -377,7 +426,8 @@ module tb_dpwm_env #(
               skipped   = m_skip[k] || cut;
               m_pend[k] = 0;
               m_skip[k] = 0;
-              if (cyc > m_latch_cyc[k] + L_LATCH) cov_delayed++;
+              m_late[k] = cyc > m_latch_cyc[k] + L_LATCH;
+              if (m_late[k]) cov_delayed++;
               if (!s_on[k]) begin
                 if (old_st == ST_LS) begin
                   m_ls[k]    = 0;
@@ -413,13 +463,16 @@ module tb_dpwm_env #(
                 end
                 if (c_mid_cyc[k] == cyc) m_req[k] = 1;
               end
+            end else if (late_skip) begin
+              late_skip_start(k);
             end else if (old_st == ST_LS && cut) begin
               m_skip[k] = 1;
             end
-            if (cbar) m_pend[k] = 0;
+            if (cbar) drop_start(k);
           end
 
           ST_DLH: begin
+            if (late_skip) late_skip_start(k);
             if (cut || cbar) begin
               m_alive[k] = 0;
               ls_turns_on(k, base);
@@ -431,10 +484,11 @@ module tb_dpwm_env #(
                 m_st[k]  = ST_HS;
               end
             end
-            if (cbar) m_pend[k] = 0;
+            if (cbar) drop_start(k);
           end
 
           ST_HS: begin
+            if (late_skip) late_skip_start(k);
             if (cut || cbar) begin
               m_alive[k] = 0;
               m_hs[k]    = 0;
@@ -453,12 +507,13 @@ module tb_dpwm_env #(
                 else m_st[k] = ST_DHL;
               end
             end
-            if (cbar) m_pend[k] = 0;
+            if (cbar) drop_start(k);
           end
 
           ST_DHL: begin
+            if (late_skip) late_skip_start(k);
             if (c_ls_on[k] < base + 32) ls_turns_on(k, c_ls_on[k]);
-            if (cbar) m_pend[k] = 0;
+            if (cbar) drop_start(k);
           end
 
           default: fail("model state out of range");
@@ -765,6 +820,7 @@ module tb_dpwm_env #(
       "dpwm_vi_walk": begin
         if (m_cnt == 10) in_cur.duty[0] = rnd(500, 9000);
       end
+      "dpwm_offset_late": offset_late_stimulus();
       default: fail("unknown test");
     endcase
     for (int r = 0; r < RAILS; r++) begin
@@ -772,6 +828,109 @@ module tb_dpwm_env #(
       n = 0;
       for (int i = 0; i < n_full(r); i++) n += in_cur.phase_on[first_phase(r)+i];
       cov_n_seen[r][n] = 1;
+    end
+  endtask
+
+  // Directed phase-set moves at high duty, each from a settled state
+  task automatic offset_late_setup();
+    for (int k = 0; k < PH; k++) begin
+      in_cur.dt_lh[k] = 20;
+      in_cur.dt_hl[k] = 20;
+    end
+    in_cur.min_pulse = 32;
+    in_cur.duty      = '{16383, 4000};
+    if (RAILS == 1) begin
+      moves = '{
+          '{6'b000011, 6'b000111, 16383},
+          '{6'b000011, 6'b111111, 16383},
+          '{6'b000011, 6'b111111, 8500},
+          '{6'b000111, 6'b111111, 16383},
+          '{6'b000111, 6'b111111, 8500}
+      };
+    end else begin
+      moves = '{
+          '{6'b110011, 6'b111111, 16383},
+          '{6'b110011, 6'b111111, 9500},
+          '{6'b110111, 6'b111111, 16383}
+      };
+    end
+    in_cur.phase_on = moves[0].from_on;
+    move_index      = 0;
+    move_timer      = 0;
+    move_running    = 0;
+    moves_done      = 0;
+  endtask
+
+  task automatic offset_late_stimulus();
+    if (moves_done) return;
+    move_timer++;
+    if (!move_running) begin
+      in_cur.phase_on = moves[move_index].from_on;
+      in_cur.duty[0]  = moves[move_index].duty;
+      if (move_timer >= RETURN_SETTLE && m_cnt == PERIOD - 1) begin
+        in_cur.phase_on = moves[move_index].to_on;
+        move_running    = 1;
+        move_timer      = 0;
+        move_change     = cyc + 1;
+        move_skips      = cov_late_skip;
+        move_delays     = cov_delayed;
+        for (int k = 0; k < PH; k++) first_on[k] = -1;
+      end
+    end else if (move_timer > RETURN_LIMIT + RETURN_HOLD) begin
+      for (int k = 0; k < PH; k++)
+      if (moves[move_index].to_on[k] && first_on[k] < 0)
+        fail($sformatf(
+             "move %0d: phase %0d not on its offset within %0d cycles", move_index, k, RETURN_LIMIT
+             ));
+      $display(
+          "move %0d: phases %06b to %06b at duty %0d, %0d late skips, on offset after %0d cycles",
+          move_index, moves[move_index].from_on, moves[move_index].to_on, moves[move_index].duty,
+          cov_late_skip - move_skips, return_cycles());
+      if (cov_delayed == move_delays || cov_late_skip == move_skips)
+        fail($sformatf("move %0d: no delayed start followed by a skipped one", move_index));
+      move_running = 0;
+      move_timer   = 0;
+      move_index++;
+      if (move_index == moves.size()) moves_done = 1;
+    end
+  endtask
+
+  function automatic int return_cycles();
+    int worst;
+    worst = 0;
+    for (int k = 0; k < PH; k++) worst = imax(worst, first_on[k] - move_change);
+    return worst;
+  endfunction
+
+  // Every start after a move, seen at the HS rise with DT_LH at 20 ticks
+  task automatic offset_late_check();
+    int tick, offset, target[PH];
+    for (int k = 0; k < PH; k++) begin
+      if (move_running && gate_hs[k] && !r_hs[k] && cyc > move_change) begin
+        targets_of(moves[move_index].to_on, target);
+        tick   = 32 * cyc + int'(fine_hs[5*k+:5]) - 20;
+        offset = (tick - 32 * move_change) % TICKS;
+        if (offset == target[k] && first_on[k] < 0) begin
+          first_on[k] = tick / 32;
+          if (tick / 32 - move_change > RETURN_LIMIT)
+            fail($sformatf(
+                 "move %0d: phase %0d reached its offset %0d after %0d cycles",
+                 move_index,
+                 k,
+                 target[k],
+                 tick / 32 - move_change
+                 ));
+        end else if (offset != target[k] && first_on[k] >= 0) begin
+          fail($sformatf(
+               "move %0d: phase %0d started at %0d, left its offset %0d",
+               move_index,
+               k,
+               offset,
+               target[k]
+               ));
+        end
+      end
+      r_hs[k] = gate_hs[k];
     end
   endtask
 
@@ -831,6 +990,7 @@ module tb_dpwm_env #(
         need(cov_all_off[s] > 0, $sformatf("all-off in state %0d", s));
       "dpwm_reset": need(cov_reset > 2, "reset in mid-cycle");
       "dpwm_vi_walk": need(walk_ok >= 2, "two full walks");
+      "dpwm_offset_late": need(moves_done, "every phase-set move");
       default: ;
     endcase
   endtask
@@ -872,6 +1032,7 @@ module tb_dpwm_env #(
       if (!$value$plusargs("DEBUG=%d", debug_phase)) debug_phase = -1;
       void'($urandom(seed));
       defaults();
+      if (test_name == "dpwm_offset_late") offset_late_setup();
       in_cur.rst_n = 0;
       in_prev      = in_cur;
       in_prev2     = in_cur;
@@ -923,7 +1084,8 @@ module tb_dpwm_env #(
         compare();
         edge_checks();
         if (test_name == "dpwm_vi_walk") walk_check();
-        if (cyc > first_release + periods * PERIOD) begin
+        if (test_name == "dpwm_offset_late") offset_late_check();
+        if (cyc > first_release + periods * PERIOD || moves_done) begin
           final_checks();
           if (!failed) $display("TEST %s PASSED", test_name);
           $finish;
