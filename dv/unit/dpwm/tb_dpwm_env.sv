@@ -222,6 +222,8 @@ module tb_dpwm_env #(
   bit m_alive       [PH];
   int m_ls_on_tick  [PH];
   int m_ls_mp       [PH];
+  int m_hs_off_tick [PH];
+  bit m_return      [PH];
 
   // Coverage of interruptions, indexed by gate state
   int cov_cut       [ 5];
@@ -294,26 +296,28 @@ module tb_dpwm_env #(
     m_vi     = 0;
     m_err    = '{0, 0};
     for (int k = 0; k < PH; k++) begin
-      m_tgt[k]        = 0;
-      m_tgt_d1[k]     = 0;
-      m_tgt_d2[k]     = 0;
-      m_st[k]         = ST_OFF;
-      m_hs[k]         = 0;
-      m_ls[k]         = 0;
-      m_fhs[k]        = 0;
-      m_fls[k]        = 0;
-      m_start[k]      = 0;
-      m_latch[k]      = 0;
-      m_req[k]        = 0;
-      m_pre[k]        = 0;
-      m_pend[k]       = 0;
-      m_late[k]       = 0;
-      m_skip[k]       = 0;
-      m_alive[k]      = 0;
-      m_ls_on_tick[k] = -100000;
-      m_ls_mp[k]      = 0;
-      c_mp[k]         = 0;
-      c_dthl[k]       = 0;
+      m_tgt[k]         = 0;
+      m_tgt_d1[k]      = 0;
+      m_tgt_d2[k]      = 0;
+      m_st[k]          = ST_OFF;
+      m_hs[k]          = 0;
+      m_ls[k]          = 0;
+      m_fhs[k]         = 0;
+      m_fls[k]         = 0;
+      m_start[k]       = 0;
+      m_latch[k]       = 0;
+      m_req[k]         = 0;
+      m_pre[k]         = 0;
+      m_pend[k]        = 0;
+      m_late[k]        = 0;
+      m_skip[k]        = 0;
+      m_alive[k]       = 0;
+      m_ls_on_tick[k]  = -100000;
+      m_ls_mp[k]       = 0;
+      m_hs_off_tick[k] = -100000;
+      m_return[k]      = 0;
+      c_mp[k]          = 0;
+      c_dthl[k]        = 0;
     end
   endtask
 
@@ -329,6 +333,17 @@ module tb_dpwm_env #(
     for (int k = 0; k < PH; k++) if (on[k]) tgt[k] = offset_of(rank[k], n[rail_of(k)], rail_of(k));
   endtask
 
+  // Return from DEAD_LH once this cycle's HL dead time since the last HS off
+  // has passed
+  task automatic ls_return(int k, int base);
+    int tick;
+    tick = imax(base, m_hs_off_tick[k] + c_dthl[k]);
+    if (tick < base + 32) begin
+      ls_turns_on(k, tick);
+      m_return[k] = 0;
+    end
+  endtask
+
   // LS on edge at an absolute tick
   task automatic ls_turns_on(int k, int tick);
     m_ls[k]         = 1;
@@ -336,6 +351,13 @@ module tb_dpwm_env #(
     m_ls_on_tick[k] = tick;
     m_ls_mp[k]      = c_mp[k];
     m_st[k]         = ST_LS;
+  endtask
+
+  // HS off edge at an absolute tick
+  task automatic hs_turns_off(int k, int tick);
+    m_hs[k]          = 0;
+    m_fhs[k]         = int'(tick % 32);
+    m_hs_off_tick[k] = tick;
   endtask
 
   // Crowbar drops a pending start
@@ -401,15 +423,13 @@ module tb_dpwm_env #(
       if (aoff) cov_all_off[old_st]++;
 
       if (aoff) begin
-        if (m_hs[k]) begin
-          m_hs[k]  = 0;
-          m_fhs[k] = 0;
-        end
+        if (m_hs[k]) hs_turns_off(k, base);
         if (m_ls[k]) begin
           m_ls[k]  = 0;
           m_fls[k] = 0;
         end
         m_st[k]    = ST_OFF;
+        m_return[k] = 0;
         m_pend[k]  = 0;
         m_late[k]  = 0;
         m_skip[k]  = 0;
@@ -474,8 +494,11 @@ module tb_dpwm_env #(
           ST_DLH: begin
             if (late_skip) late_skip_start(k);
             if (cut || cbar) begin
-              m_alive[k] = 0;
-              ls_turns_on(k, base);
+              m_alive[k]  = 0;
+              m_return[k] = 1;
+            end
+            if (m_return[k]) begin
+              ls_return(k, base);
             end else begin
               if (m_alive[k] && c_mid_cyc[k] == cyc) m_req[k] = 1;
               if (c_hs_on[k] < base + 32) begin
@@ -491,17 +514,15 @@ module tb_dpwm_env #(
             if (late_skip) late_skip_start(k);
             if (cut || cbar) begin
               m_alive[k] = 0;
-              m_hs[k]    = 0;
-              m_fhs[k]   = 0;
+              hs_turns_off(k, base);
               c_hs_off[k] = base;
-              c_ls_on[k] = base + c_dthl[k];
+              c_ls_on[k]  = base + c_dthl[k];
               if (c_ls_on[k] < base + 32) ls_turns_on(k, c_ls_on[k]);
               else m_st[k] = ST_DHL;
             end else begin
               if (m_alive[k] && c_mid_cyc[k] == cyc) m_req[k] = 1;
               if (c_hs_off[k] < base + 32) begin
-                m_hs[k]    = 0;
-                m_fhs[k]   = int'(c_hs_off[k] % 32);
+                hs_turns_off(k, c_hs_off[k]);
                 m_alive[k] = 0;
                 if (c_ls_on[k] < base + 32) ls_turns_on(k, c_ls_on[k]);
                 else m_st[k] = ST_DHL;
@@ -971,6 +992,7 @@ module tb_dpwm_env #(
       end
       "dpwm_shed": begin
         need(cov_delayed > 0, "delayed start");
+        need(cov_late_skip > 0, "start skipped after a delayed one");
         need(cov_shed > 0, "phase shed");
         need(cov_add > 0, "phase added");
         for (int r = 0; r < RAILS; r++)
