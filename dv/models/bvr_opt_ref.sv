@@ -123,8 +123,8 @@ module bvr_opt_ref #(
   localparam int          DropsLsb    = 16;
   localparam int          IrqStalled  = 5;
 
-  localparam logic [31:0] PePairReset = 32'h0002_07D0;
-  localparam longint      OffsReset[2] = '{-64'sd352, 64'sd544};
+  localparam logic [31:0] PePairReset = 32'h0003_09C4;
+  localparam longint      OffsReset[2] = '{-64'sd268, 64'sd490};
   localparam int          LookFrac    = 4;
   localparam int          LookLast    = 15;
   localparam int          Look[16]    = '{16, 23, 23, 23, 23, 23, 23, 23, 23, 23, 23, 23, 23, 23,

@@ -67,7 +67,7 @@ VERDICT_A = 2
 # -----------------------------------------------------------------------------
 # Reading-offset reset coefficients per edge type, 0.1 mW per tick of summed
 # B - A with 8 fractional bits, the same on both rails
-OFFS_RESET = {TYPE_LH: -352, TYPE_HL: 544}
+OFFS_RESET = {TYPE_LH: -268, TYPE_HL: 490}
 
 # Look factors for looks beyond PAIRS, 4 fractional bits, entry 0 is 1.0
 LOOK_FRAC = 4
