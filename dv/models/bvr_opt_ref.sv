@@ -816,6 +816,10 @@ module bvr_opt_ref #(
       check_common(r);
       if (RAILS == 2) serve_rail = 1 - r;
     end
+
+    // Every group of the eligible rails is clamped, so choose again at a
+    // later boundary, when the other rail may have become eligible
+    need_choose = 1'b1;
   endfunction
 
   function automatic void check_common(input int r);
@@ -1422,7 +1426,8 @@ module bvr_opt_ref #(
       end else if (!flag) begin
         cur_order = OrderBaab;
       end
-      void'(build_group(cur_rail, cur_code));
+      // The decision keeps its edges, A and B for all its groups, so a phase
+      // shed or added since its start changes none of them
     end
     last_end = n_end;
     b_from   = -1;
