@@ -8,8 +8,10 @@ stages on a 5 V intermediate bus. Every phase switches at 1 MHz from one
 driver's calibrated delay line, so duty and dead time move in steps of
 97.66 ps. A hardware perturb-and-observe loop tunes the 12 dead times against
 the measured input power. Each decision pools the evidence of mirrored pairs of
-A-B-B-A and B-A-A-B groups, and only samples, windows and groups that have
-passed their checks enter it.
+A-B-B-A and B-A-A-B groups, and only samples, windows, groups and pairs that
+have passed their checks enter it. A decision that keeps being flagged is
+dropped after a set number of reruns with no move, and a rail held by a
+persistent disturbance reports itself stalled.
 
 Two builds ship from one RTL source. `bvr_vrc_6p` regulates one rail with six
 phases. `bvr_vrc_4p2` regulates a four-phase and a two-phase rail and
@@ -56,8 +58,8 @@ The block diagram below shows the units and the main paths between them.
 - Three-pole, two-zero compensator with 16-bit shadowed coefficients, anti-windup clamp and a reset bank designed for each rail of each build
 - Range, median-of-three, stale and stuck checks on every ADC channel
 - Per-phase current sharing, cycle-by-cycle overcurrent, OV, UV and stage-fault response
-- Input power estimator with A-B-B-A and B-A-A-B groups, a random lead-in, group-wide flags, a load-contrast flag and a running variance
-- Perturb-and-observe dead-time optimizer with decisions pooled over group pairs, separate step limits for common mode and trim, and load-band memory
+- Input power estimator with A-B-B-A and B-A-A-B groups, a random lead-in, group-wide flags (set-point changes and a withheld B included), a load-contrast flag, a pair load test against a learned reading offset, and running variances from Z and from the pair difference
+- Perturb-and-observe dead-time optimizer with decisions pooled over group pairs, a rerun limit with a stalled status and interrupt, a longer pool at the largest common-mode step with a look table, separate step limits for common mode and trim, and load-band memory
 - Shoot-through back-off charged to the cycle that flagged, floor raise, and a rail fault when the floor is already at 20 ns
 - Soft start from the output voltage of a charged rail, with the compensator preset to the matching duty and REGULATE entered only on samples taken after switching began
 - Detection of a frozen error converter, phase shedding, and an APB4 register block with an interrupt and a C header
@@ -74,7 +76,7 @@ boundary, and reads return the written value.
 | Identification, control, status | 0x000-0x024 | ID, BUILD, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, FAULT0/1, COMMIT, CNT_CLEAR |
 | Loop and protection | 0x028-0x03C | PWM_CFG, COMP_CLAMP, PROT_OC, PROT_VOLT, SHARE, DT_CFG |
 | Front end | 0x044-0x048 | FE_ERR_CFG, FE_ERR_FROZEN |
-| Optimizer and estimator | 0x080-0x0C8 | OPT_CTRL, OPT_SETTLE, PE_CFG, PE_VAR_INIT, PE_LIMITS, LEARN_SEL, LEARN, OPT_STATUS, OPT_DECISIONS, PE_DP, PE_Z, PE_VAR_LO/HI, PE_STATUS, PHASE_STATE, OPT_POOL, PE_CONTRAST, PE_SUM, PE_LOADC |
+| Optimizer and estimator | 0x080-0x0E8 | OPT_CTRL, OPT_SETTLE, PE_CFG, PE_VAR_INIT, PE_LIMITS, LEARN_SEL, LEARN, OPT_STATUS, OPT_DECISIONS, PE_DP, PE_Z, PE_VAR_LO/HI, PE_STATUS, PHASE_STATE, OPT_POOL, PE_CONTRAST, PE_SUM, PE_LOADC, PE_PAIR, PE_OFFS0/1, PE_PAIRC, PE_PAIRO, PE_VARD_LO/HI, PE_D |
 | Rail r | 0x100 + 0x40r, +0x00-0x2C | VSET, SHED, SHED_THR, ERR_BAND, COEF01/23/45, COEF_SHIFT, BAND_THR01/2H, DUTY, IRAIL |
 | Front-end channel c | 0x180 + 4c, 0x1C0 + 4c | FE_RANGE, FE_CHAN for channels 0 to 9, numbered as REJ_CNT |
 | Dead times per phase | 0x200-0x25C | DT_LIVE, DT_CMD, FLOOR |
@@ -187,8 +189,8 @@ in the bound checkers, which run in every test of `make test`.
 |---|---|---|---|
 | `gate` | `bvr_dpwm_phase`, every input free | The two gates are never both on, both are low in reset, and every turn-on follows the other gate's last turn-off | smtbmc, unbounded (induction depth 4) |
 | `dead_time_held_fault` | two `bvr_dtopt_edge` feeding `bvr_dpwm_phase` | Floors at most 205, live values within [max(floor, hard floor), 205], every dead time at the gates at least max(floor, hard floor), through writes, back-offs, band loads, shed, crowbar and cut, with all-off held for at least two cycles | smtbmc, unbounded (depth 8) |
-| `dead_time_short_fault` | as above | The same with a one-cycle all-off | abc bmc3, bounded at depth 16, fails (section 7) |
-| `dtopt_move_six_phase`, `_four_two` | `bvr_dtopt`, every input free | One edge group per decision, every optimizer write inside the running group, a back-off only on the flagging phase | smtbmc, unbounded (depth 4) |
+| `dead_time_short_fault` | as above | The same with a one-cycle all-off | smtbmc, unbounded (depth 8) |
+| `dtopt_move_six_phase`, `_four_two` | `bvr_dtopt`, every input free, period boundaries at least 8 cycles apart | One edge group per decision, every optimizer write inside the running group, a back-off only on the flagging phase, a drop at the rerun limit ends its decision, and no dead time moves without a verdict | smtbmc, unbounded (depth 4) |
 | `offset_six_phase_0` to `_5`, `offset_four_two_0` to `_5` | `bvr_dpwm` | Three cycles after a phase-count change every active phase latches on round(rank x 10,240 / N) ticks, and every start from the first on-offset start stays on it | smtbmc, unbounded (depth 3) |
 | `apb_six_phase`, `_four_two` | `bvr_regs` | PREADY low and no access taken in reset, one register write per accepted write with a strobe, PSLVERR exactly for unmapped, misaligned and read-only accesses | smtbmc, unbounded (depth 3) |
 
