@@ -317,9 +317,11 @@ localparam real OVSS_STEP_V = 0.15;
 
 task automatic test_ov_soft_start_b();
   longint limit;
+  int     rail;
   string  what;
 
   what = "rail B OV in soft start";
+  rail = 1;
   reset_dut(8);
   wait_cycles(8);
   apb_write(BVR_REG_IRQ_ENABLE, 32'h1F);
@@ -331,17 +333,17 @@ task automatic test_ov_soft_start_b();
   prot_wait_state(1, BVR_RAIL_SOFT_START, 40, what);
 
   limit = cycle_count + 64'(OVSS_AT_MV + 100) * BVR_PERIOD_CYCLES;
-  while (int'(bvr_vset_code_o[10+:10]) < OVSS_AT_MV) begin
+  while (int'(bvr_vset_code_o[rail*10+:10]) < OVSS_AT_MV) begin
     if (rail_state(1) != BVR_RAIL_SOFT_START || cycle_count > limit)
       tb_fail($sformatf("%s: rail B in state %0d at a code of %0d mV", what, rail_state(1),
-                        bvr_vset_code_o[10+:10]));
+                        bvr_vset_code_o[rail*10+:10]));
     @(posedge clk);
   end
 
   u_plant.precharge(1, 1.0e-3 * real'(OVSS_MV) + OVSS_STEP_V);
   prot_expect_fault(1, BVR_FLT_OV, 1'b1, 4, what);
   $display("RESULT %s: output lifted to %.3f V at a code of %0d mV, crowbarred", what,
-           1.0e-3 * real'(OVSS_MV) + OVSS_STEP_V, int'(bvr_vset_code_o[10+:10]));
+           1.0e-3 * real'(OVSS_MV) + OVSS_STEP_V, int'(bvr_vset_code_o[rail*10+:10]));
   check_no_fault(0, what);
 endtask
 
