@@ -195,6 +195,7 @@ module bvr_dpwm_phase #(
   reg [BVR_FINE_W-1:0] hs_off_fine_q;
   reg hl_hold_q;
   reg skip_q;
+  reg late_q;
   reg alive_q;
   reg [SHORT_W-1:0] cur_hs_on_q;
   reg [BVR_TICK_W-1:0] cur_hs_off_q;
@@ -214,6 +215,7 @@ module bvr_dpwm_phase #(
   reg [SHORT_W-1:0] ls_min_d;
   reg hl_hold_d;
   reg skip_d;
+  reg late_d;
   reg alive_d;
   reg pending_d;
   reg load_d;
@@ -230,6 +232,12 @@ module bvr_dpwm_phase #(
   wire start_due = pending_q && (countdown_q <= 1);
   wire start_ok   = start_due && !all_off_i && !crowbar_i &&
                     ((state_q == BVR_PH_OFF) || ((state_q == BVR_PH_LS_ON) && ls_min_met));
+
+  // The start after a delayed one is skipped when it cannot go on time, with
+  // LS left on. Delaying it as well would keep a phase at full duty off its
+  // offset for as long as the duty stays high.
+  wire start_skip = start_due && late_q && !start_ok && !all_off_i && !crowbar_i;
+
   wire cut = oc_cut_i || crowbar_i;
   wire mid_now = alive_q && (age_inc == cur_mid_q);
 
@@ -256,6 +264,7 @@ module bvr_dpwm_phase #(
     ls_min_d    = ls_min_q;
     hl_hold_d   = 1'b0;
     skip_d      = skip_q;
+    late_d      = late_q;
     alive_d     = alive_q;
     pending_d   = pending_q;
     load_d      = 1'b0;
@@ -264,11 +273,16 @@ module bvr_dpwm_phase #(
 
     if (accept) pending_d = 1'b1;
     if (crowbar_i) pending_d = 1'b0;
+    if (start_skip) begin
+      pending_d = 1'b0;
+      late_d    = 1'b0;
+    end
 
     if (all_off_i) begin
       state_d = BVR_PH_OFF;
       pending_d = 1'b0;
       skip_d = 1'b0;
+      late_d = 1'b0;
       alive_d = 1'b0;
       if (hs_q) begin
         hs_d      = 1'b0;
@@ -286,6 +300,7 @@ module bvr_dpwm_phase #(
           if (start_ok) begin
             pending_d = 1'b0;
             skip_d = 1'b0;
+            late_d = 1'b0;
             if (!on_s1) begin
               state_d   = BVR_PH_OFF;
               start_d   = (state_q == BVR_PH_LS_ON);
@@ -296,6 +311,7 @@ module bvr_dpwm_phase #(
             end else begin
               load_d  = 1'b1;
               start_d = 1'b1;
+              late_d  = (countdown_q == {COUNT_W{1'b0}});
               age_d   = {AGE_W{1'b0}};
               alive_d = 1'b1;
               mid_d   = (t_mid_s4 == {AGE_W{1'b0}});
@@ -423,6 +439,7 @@ module bvr_dpwm_phase #(
       hs_off_fine_q <= {BVR_FINE_W{1'b0}};
       hl_hold_q     <= 1'b0;
       skip_q        <= 1'b0;
+      late_q        <= 1'b0;
       alive_q       <= 1'b0;
       cur_hs_on_q   <= {SHORT_W{1'b0}};
       cur_hs_off_q  <= {BVR_TICK_W{1'b0}};
@@ -443,6 +460,7 @@ module bvr_dpwm_phase #(
       ls_min_q  <= ls_min_d;
       hl_hold_q <= hl_hold_d;
       skip_q    <= skip_d;
+      late_q    <= late_d;
       alive_q   <= alive_d;
 
       // Time since HS last went off
