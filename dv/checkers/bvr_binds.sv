@@ -26,7 +26,12 @@ bind bvr_top bvr_offset_chk #(
     .bvr_fine_ls_o   (bvr_fine_ls_o),
     .bvr_seq_phase_on(bvr_seq_phase_on),
     .bvr_seq_state   (bvr_seq_state),
-    .bvr_seq_nactive (bvr_seq_nactive)
+    .bvr_seq_nactive (bvr_seq_nactive),
+    .bvr_dpwm_cnt    (bvr_dpwm_cnt),
+    .bvr_dpwm_start  (bvr_dpwm_start),
+    .bvr_seq_all_off (bvr_seq_all_off),
+    .bvr_seq_crowbar (bvr_seq_crowbar),
+    .bvr_prot_oc_cut (bvr_prot_oc_cut)
 );
 
 // The write selects are read from inside the register block and zero-extended.
@@ -199,7 +204,14 @@ bind bvr_dtopt bvr_dtopt_move_chk #(
     .opt_wr     (opt_wr),
     .member     (opt_member),
     .group_start(bvr_opt_group_start_o),
-    .group_first(bvr_opt_group_first_o)
+    .group_first(bvr_opt_group_first_o),
+    .group_abort(bvr_opt_group_abort_o),
+    .result     (bvr_pe_verdict_vld_i),
+    .group_flag (bvr_pe_group_flag_i),
+    .pair_flag  (bvr_pe_pair_flag_i),
+    .pair_done  (bvr_pe_pair_done_i),
+    .verdict    (bvr_pe_verdict_i),
+    .reruns     (bvr_regs_opt_reruns_i)
 );
 
 // -----------------------------------------------------------------------------
