@@ -38,9 +38,9 @@ module bvr_offset_chk #(
   // Cycles from a change of the phase set to the first start on the new
   // offset: 3 to the latch decision, at most 319 to the first latch on the
   // new offset and 4 more when a start latched before the change blocks it,
-  // 5 from latch to start, and one period when the LS minimum on-time delays
-  // that start.
-  localparam int StartBound = 651;
+  // 5 from latch to start, one period when the LS minimum on-time delays that
+  // start and one more when the start after it is skipped.
+  localparam int StartBound = 971;
 
   // ---------------------------------------------------------------------------
   // Rail layout
