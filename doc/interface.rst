@@ -164,12 +164,12 @@ low-side minimum on-time of the previous cycle has elapsed is delayed by whole
 cycles, keeping its fine code, to the first cycle in which its tick is at least
 the previous LS-on tick plus ``32 + MIN_PULSE``. The phase's later starts
 follow the new offset. When the start after a delayed one also arrives before
-that time has elapsed, it is skipped, with LS left on and no start or HS pulse
-in that period, and the next start follows the new offset. Every active phase
-therefore starts on its new offset within 971 cycles of a change of its rail's
-phase set, unless a fault response, an overcurrent cut or a further change
-comes first. A shed phase drops LS at its next start and stays OFF with no HS
-pulse. An added phase leaves OFF at its first start.
+the low-side minimum on-time has elapsed, it is skipped, with LS left on and no
+start or HS pulse in that period, and the next start follows the new offset.
+Every active phase therefore starts on its new offset within 971 cycles of a
+change of its rail's phase set, unless a fault response, an overcurrent cut or
+a further change comes first. A shed phase drops LS at its next start and stays
+OFF with no HS pulse. An added phase leaves OFF at its first start.
 
 4. Switching Cycle
 ==================
