@@ -273,8 +273,11 @@ module bvr_dpwm_phase #(
 
     if (accept) pending_d = 1'b1;
     if (crowbar_i) pending_d = 1'b0;
+
+    // A skipped start also serves an overcurrent skip, waiting or new
     if (start_skip) begin
       pending_d = 1'b0;
+      skip_d    = 1'b0;
       late_d    = 1'b0;
     end
 
@@ -327,7 +330,7 @@ module bvr_dpwm_phase #(
                 state_d = BVR_PH_DEAD_LH;
               end
             end
-          end else if ((state_q == BVR_PH_LS_ON) && oc_cut_i) begin
+          end else if ((state_q == BVR_PH_LS_ON) && oc_cut_i && !start_skip) begin
             skip_d = 1'b1;
           end
         end
