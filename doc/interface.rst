@@ -168,8 +168,10 @@ the low-side minimum on-time has elapsed, it is skipped, with LS left on and no
 start or HS pulse in that period, and the next start follows the new offset.
 Every active phase therefore starts on its new offset within 971 cycles of a
 change of its rail's phase set, unless a fault response, an overcurrent cut or
-a further change comes first. A shed phase drops LS at its next start and stays
-OFF with no HS pulse. An added phase leaves OFF at its first start.
+a further change comes first. The skipped cycle also serves an overcurrent skip
+(section 4.3) that is waiting or requested in the same cycle. A shed phase
+drops LS at its next start and stays OFF with no HS pulse. An added phase
+leaves OFF at its first start.
 
 4. Switching Cycle
 ==================
