@@ -898,10 +898,17 @@ that ends W4, settle periods included and lead-in excluded. It is also flagged
 when a rail was in REGULATE in the boundary cycle that begins the group and is
 not in REGULATE in the boundary cycle that ends W4, and when its load contrast
 exceeds the limit below. A group is also flagged when a boundary that applies B
-finds the optimizer's hold standing (section 11.2): a window flagged and not
-yet followed by a clean report, the monitor window dropped at the group's
-begin included. The optimizer withholds B there, so such a group can have
-four clean windows and still measure nothing but A.
+finds the optimizer's hold standing (section 11.2), because the optimizer
+withholds B there, so such a group can have four clean windows and still
+measure nothing but A. Each window is reported 3 cycles after the boundary
+cycle that closes it, flagged or clean, and the monitor window dropped at a
+group's begin is not reported. The hold is set in the cycle after any cycle in
+which the current window's flag is up (an event of the table above has been
+seen since the window's span began) and in the cycle after a flagged report.
+It is cleared in the cycle after a clean report, unless the current window's
+flag is up in the report cycle. A boundary that applies B finds the hold
+standing when the hold is set or the current window's flag is up in that
+boundary cycle. Reset clears the hold.
 
 The load contrast is
 
