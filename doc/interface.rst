@@ -1581,8 +1581,8 @@ the rail's full phase count, with the words listed below.
 Rail                        COEF01      COEF23      COEF45      COEF_SHIFT
 ==========================  ==========  ==========  ==========  ==========
 Six-phase build             0x5271D5CC  0x0009D7BD  0x0002FFF9  0x2
-4+2 build, rail A           0x65D4CBD9  0x002ACE4C  0x000CFFDA  0x4
-4+2 build, rail B           0x5E8ACE39  0x0013D320  0x0006FFEF  0x3
+4+2 build, rail A           0x3656E419  0x0009E58C  0x0002FFF9  0x2
+4+2 build, rail B           0x65FCCAFC  0x0011CEF4  0x0004FFF3  0x3
 ==========================  ==========  ==========  ==========  ==========
 
 13. Reset
