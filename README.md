@@ -262,8 +262,11 @@ checks.
 | Rail B step, two phases, 5 to 15 A at 0.8 V | none | 15.7 mV droop, 15.4 mV overshoot | `4p2 load_step_b` |
 | Steady rail during the other rail's step | +-10 mV | within 1.6 mV | `4p2 load_step_a`, `_b` |
 | Rail left regulating during a fault on the other rail | +-10 mV | 0.7989 to 0.7999 V and 0.9986 to 1.0006 V | `4p2 fault_one_rail` |
-| Light-load duty movement from slot to slot, 0.1 A and 2 A, rail A and rail B | at most 8 cycles | 1.8 cycles (rail A), 3.2 cycles (rail B) | `4p2 duty_steady_a`, `_b` |
-| Start into a charged 0.8 V output at 10 A per phase, each rail, other rail regulating | no fault, no cut, within 30 mV from REGULATE | rail A 0.6805 V lowest, then 0.7942 to 0.8232 V, rail B 0.7152 V, then 0.7929 to 0.8175 V, no cut | `4p2 start_heavy_charged_a`, `_b` |
+| Light-load duty movement from slot to slot, 0.1 A and 2 A, rail A and rail B | at most 8 cycles | 4.2 cycles (rail A), 3.4 cycles (rail B) | `4p2 duty_steady_a`, `_b` |
+| Start into a charged 0.8 V output at 10 A per phase, each rail, other rail regulating | no fault, no cut, within 30 mV from REGULATE | rail A 0.6843 V lowest, then 0.7946 to 0.8236 V, rail B 0.7109 V, then 0.7940 to 0.8160 V, no cut | `4p2 start_heavy_charged_a`, `_b` |
+| Restart after an OV crowbar, cleared as the output crosses 10 mV (it rings below 0 V), each rail | no fault, within 30 mV from REGULATE | rail A -0.108 to 0.801 V, rail B -0.146 to 1.001 V, OV margin 136 and 106 mV in soft start | `4p2 ov_restart_a_discharged`, `_b_discharged`, `cover_faults_b` |
+| Restart after an OV crowbar into a charged output, each rail | as above | rail A 0.777 to 0.801 V, rail B 0.799 to 0.890 V, OV margin 88 and 66 mV | `4p2 ov_restart_a_charged`, `_b_charged` |
+| Output lifted 150 mV above the target while rail B ramps at 600 mV | OV crowbar | crowbarred | `4p2 ov_soft_start_b` |
 | Both rails just under a per-rail load-contrast limit with the same sign | group flagged | flagged | `4p2 opt_contrast_two` |
 | Shoot-through on a rail-B phase while a rail-A group has B applied | both edges of the phase backed off | 60 to 68 ticks with both floors, group discarded | `4p2 opt_shoot_rail_b` |
 | Scaled error with one phase, rail A and rail B | K = 21 and 11 | exact | `4p2 scale_one` |
@@ -278,8 +281,14 @@ The figures below are from the generator's model of the plant.
 | Rail | Crossover | Phase margin | Gain margin |
 |---|---|---|---|
 | Six-phase | 123.9 kHz | 50.2 degrees | 11.5 dB |
-| 4+2 rail A, four phases | 84.9 kHz | 51.3 degrees | 6.5 dB |
-| 4+2 rail B, two phases | 54.7 kHz | 51.4 degrees | 6.0 dB |
+| 4+2 rail A, four phases | 84.9 kHz | 50.3 degrees | 12.2 dB |
+| 4+2 rail B, two phases | 54.7 kHz | 52.5 degrees | 13.0 dB |
+
+The generator also starts each bank from 150 mV below 0 V at a code of 0, as
+a crowbar leaves the output, and keeps the error inside the window under the
+soft-start OV rule of the Interface Specification, section 7.2. The model
+peaks at 267 mV (six-phase), 253 mV (four-phase) and 272 mV (two-phase), 126,
+117 and 122 codes of the 127-code window.
 
 ### 6.4 Synthesis and layout
 
