@@ -360,89 +360,76 @@ The tests named below fail and are listed in `dv/tests/known_failures.txt`,
 so that `make test` and `make long` report them without failing. Each line
 gives the reason.
 
-- `4p2 cover_faults_b` fails. Rail B restarted after an OV crowbar, from a
-  discharged output, latches OV again in soft start (0.131 V against a 27 mV
-  set-point code). The six-phase bank was redesigned against this restart
-  (`6p fault_ov` and `fault_ov_states` pass), and the four- and two-phase
-  banks were not checked against it.
-- `6p opt_load_ramp` fails. The group that spans the turnaround of a 1 A per
-  window load ramp leaves a dP residue of -5.7 sigma and is not flagged,
-  because its load contrast stays under the 400 mW reset limit of
-  `PE_CONTRAST`. The limit cannot be much lower, because the contrast measured
-  from mid-pulse phase currents moves with the dead-time step itself (up to
-  310 mW at a 64-tick step at 20 A).
-- `4p2 opt_settle_rail_b` fails on 18 model mismatches. After rail B is
-  disabled in a settle period of a rail-A group, the design starts the next
-  group unmarked where the model sees a dropped decision, and later groups run
-  B at 205 ticks where the model expects 189. It is not yet traced to the
-  design or the model.
-- `6p dist_long_toggle` (`make long`) misses the 0.3% target at +0.45%.
-  Common-mode LH ends at 188 ticks against a best of 11 to 13, with no group
-  flagged, because a 5 A toggle near the window rate leaves the load contrast
-  under its limit.
-- `6p dist_long_combined` (`make long`) meets the power target (-0.07%) but
-  fails a check of the disturbance watch, which saw a group result 264 periods
-  after the group began. It is not yet traced to the estimator or the watch.
+- `6p opt_load_ramp` fails. The pair that spans the turnaround of a 1 A per
+  window load ramp has a pair contrast, less the learned reading offset, of
+  about 85 mW, under the 250 mW reset `PAIR_LIMIT`, so the pair stays clean
+  and the decision accepts B with a dP residue of -6.0 sigma.
+- `6p opt_load_ripple` fails. A +-0.1 A load ripple at 420 Hz on 20 A flags
+  no pair (97 mW against 250 mW). The reading offset that the pair limit must
+  clear is far from linear in the dead time (at 20 A it changes sign between
+  neighbouring LH steps), so one coefficient per rail and edge type leaves a
+  residual of up to 160 mW on steady-load pairs, and the limit cannot be set
+  below it. Removing the offset at its source (a phase-current sample instant
+  that walks across the period) is not built.
+- `6p dist_long_toggle` (`make long`) was not run on the pair test, rerun
+  limit, pair variance and longer pool. Its last run, on the pooled decisions
+  alone, ended 0.45% above the undisturbed baseline against 0.3%.
+- `6p opt_conv_60a_full` (1.5 s, `make long`) was not run on the present
+  design. The last 60 A run, on single-group decisions, ended 0.203% above
+  the grid minimum against 0.2%.
 - `6p race_var_init` cannot occur. The `PE_VAR_INIT` reload acts in the first
-  cycle after a boundary and a clean group updates `V` 72 cycles after one.
-- `6p opt_conv_60a_full` and `opt_conv_20a_full` (1.5 s, `make long`) were not
-  run on the pooled decisions. The last 60 A run, on single-group decisions,
-  ended 0.203% above the grid minimum against 0.2%.
-- `4p2 opt_rail_b_fault` fails. Rail A converges with rail B in fault (57.3 ms,
-  18 decisions, no flagged group), but the test counts one flagged window for
-  which it sees no flag source. It is not yet traced to the estimator or the
-  test.
+  cycle after a boundary and a clean pair updates `V` 72 cycles after one.
 
 Other open points:
 
-- Started into 60 A from a charged 0.8 V output, the rail now enters REGULATE
-  only on samples taken after switching began and stays within 30 mV from then
-  on (0.7965 to 0.8267 V), but the output still falls to 0.668 V in soft
-  start, which runs at one eighth of the error gain. The rail current cannot
-  set the preset, because it is zero at every start.
-- The frozen-converter check keeps its averaged duty movement and now holds
-  for 12 samples. The plain form false-trips on the new banks, which keep most
-  of a one-code kick, and a 6-sample hold let ERR_FROZEN latch with UV.
-- A flag that a group's own B setting causes repeats on every rerun, and no
-  limit on reruns is specified, so such a decision would never end. The load
-  contrast of a dead-time step (above) is the one case seen, and the 400 mW
-  limit keeps it unflagged.
-- The optimizer reference model has no load bands, so it does not predict
-  band-change drops, and the mirrored order's cancellation of a locked bias is
-  shown only by the long locked-ripple run.
-- Cover points that no CI test reaches are listed with their reasons in
-  `dv/coverage/known_misses.txt`. Seven of them are register meetings that the
-  register unit testbench exercises but no top-level test does.
-- The offset proof gives no cycle bound from a phase-count change to the first
-  start on the new offset. With the duty at its upper clamp, a start delayed
-  by the low-side minimum on-time delays the next start again. The APB proof
-  starts from the block's synchronized reset.
-- The DPWM phase now turns LS on after a cut in DEAD_LH only once DT_HL has
-  passed since HS last went off. A one-cycle all-off followed by an immediate
-  restart and a cut used to turn LS on 192 ticks after HS off, below an HL
-  floor of 193 to 205 (proof `dead_time_short_fault`). No simulation test
-  drives that case, which needs `FAULT0` cleared in the cycle after it
-  latches.
-- `make pnr` has laid out 4 of 16 unit layouts (section 6.4), and the
-  `bvr_dpwm` layout predates the change above. The other layouts did not
-  finish, so `make pnr` does not pass. Hold repair adds 317 and 414 buffers to
-  the two front-end layouts, from the 80 ps hold budget against each unit's
-  own clock tree.
-- `make synth` was not rerun on the present RTL, and its cell count (72,483
-  and 82,855) is above the planning estimate of 30,000 to 40,000. The largest
-  units are the optimizer (18,185 cells), the sharing loop of the protection
-  unit (six 26-bit variable shifters and clamps, about 8,100 cells), the
-  register block (shadow and live pairs and a 4,650-cell read multiplexer) and
-  the DPWM (254 pipeline flops per phase). None has been reduced yet.
+- `make long` was not run on the present design, so the 1.5 s targets, the
+  seven disturbance runs, the four off-window-rate runs of the pair variance,
+  `4p2 opt_conv_two` and the `TRIM_SETTLED` seed have no figure on it. The
+  figures of section 6.1 from `make long` are from an earlier design.
+- `6p dist_long_combined` failed a check of its disturbance watch, which saw
+  a group result 264 periods after the group began. The watch placed a group
+  at its first B move, which comes 792 periods in when B is withheld at W1's
+  settle. Behind it was a data-corruption bug, since fixed: a group whose B
+  the optimizer's hold withheld after a flag in the lead-in was reported clean
+  and entered the pooled sum (`6p opt_lead_hold`). The long run was not rerun.
+- The pair limit's reset value (250 mW) and the offset coefficients' reset
+  values (-268 and 490 in 1/256 of 0.1 mW per tick) come from 142 recorded
+  pairs of four convergence runs. Learning halves the coefficient error in
+  about 7 common-mode pairs.
+- The optimizer reference model does not derive the optimizer's hold itself.
+  It takes a group flagged by the hold from the `PE_STATUS` read-back. It has
+  no load bands either, so it does not predict band-change drops.
+- The first start of a phase on its new offset after a phase-set change
+  (971 cycles at most) is checked in simulation by the offset checker, not
+  proved. An overcurrent cut just before a skipped late start has no directed
+  test. A phase-set change in mid-period, which the design never makes, is
+  off 360/N until the next boundary.
+- After an OV crowbar the low sides stay on past the output's zero crossing,
+  so the output rings below 0 V. A clear deep in the ring could leave the
+  output near -0.9 V, where the error reads full scale at a code of 0 and the
+  start is blocked. This case was not run. The new four- and two-phase banks
+  reach 117 and 122 of the 127-code window in the generator's model of a
+  restart from -150 mV.
+- Started into 60 A from a charged 0.8 V output, the output still falls to
+  0.668 V in soft start, which runs at one eighth of the error gain.
+- The frozen-converter check keeps its averaged duty movement and holds for
+  12 samples, because the plain form false-trips on the reset banks.
+- Layouts: `make pnr` has laid out 4 of 16 unit layouts (section 6.4), all on
+  the RTL of the previous release of this README. The DPWM now has the skipped
+  late start, and the estimator, optimizer, register block and sequencer have
+  changed, so those layouts must be rerun. Two DPWM layouts started on the old
+  RTL were stopped in detailed routing.
+- `make synth` and `make gls` were not rerun on the present RTL, and the cell
+  count (72,483 and 82,855 on the older RTL) is above the planning estimate of
+  30,000 to 40,000. The largest units are the optimizer, the sharing loop of
+  the protection unit, the register block and the DPWM. None has been
+  reduced yet.
 - The Verilator gate-level run uses behavioral flop models
   (`dv/tb/gls_flops.v`), because Verilator 5.052 races the ASAP7 sequential
   UDP tables. The Icarus run uses the PDK's own models.
-- Edges that reach shoot-through in the plant end with their floors at 18 to
-  21 ticks against a best of 11 to 15 (`4p2 opt_conv_two` under `make long`),
-  which is most of the remaining excess in the convergence runs.
 - The 4+2 load steps and latency run with the testbench coefficient banks.
-- Race tests cover the 4+2 build for the front-end registers only. The split
-  of the register block is shown equal by its unchanged tests and mutant kills
-  only, because a formal equivalence check timed out.
-- Release 1.0 is not declared. The layouts, the 1.5 s runs on the present
+- Race tests cover the 4+2 build for the front-end registers only.
+- CI on 2 cores was not measured. The recorded test times add up to about
+  CPU_MINUTES CPU-minutes, so `make ci` with `JOBS=2` would take over an hour.
+- Release 1.0 is not declared. The layouts, `make long` on the present
   design and the failures above stand in its way.
