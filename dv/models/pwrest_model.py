@@ -213,6 +213,7 @@ def simulate(case):
     order = 0
     side = (0, 0, 0)
     flag = False
+    hold = held = False
     rej = 0
     load = [0, 0]
     load_prev = [0, 0]
@@ -302,7 +303,7 @@ def simulate(case):
         lost = any(reg_start[r] and not now[r] for r in range(rails))
         total = sum(contrast[r] * vset[r] for r in range(rails) if now[r])
         over = abs(total) > two_w * case.contrast
-        flagged = any(window_flags) or lost or over
+        flagged = any(window_flags) or lost or over or held
         code = VERDICT_NONE
         pair = pair_flag = False
         if not flagged and order == 0:
@@ -329,14 +330,19 @@ def simulate(case):
     results = []
     for p, record in enumerate(case.expand()):
         # Period boundary
+        soft_before = seq != IDLE and any(states[r] == RAIL_SOFT_START for r in range(rails))
+        standing = hold
+        report = None
         begin = pend and lead == 0
         if pend and not begin:
             lead -= 1
         if begin:
             pend = False
             out.append(f"N {p} {order}")
+            held = False
             if order:
                 out.append(f"B {p}")
+                held = standing
             seq, win, count = (ACC if case.settle == 0 else SETTLE), 0, 0
             prev_ok = False
             window_flags = [False] * 4
@@ -355,6 +361,7 @@ def simulate(case):
                 load_prev, prev_ok = load[:], True
                 window_start()
                 out.append(f"W {p} {int(closed)}")
+                report = closed
                 count, flag = 0, False
             else:
                 count += 1
@@ -372,6 +379,8 @@ def simulate(case):
                 count, flag = 0, False
                 if order and win == 2 or not order and win == 0:
                     out.append(f"B {p}")
+                    held = held or standing
+                report = closed
                 if order and win in (0, 3) or not order and win == 2:
                     out.append(f"A {p}")
                 if win == 3:
@@ -388,6 +397,15 @@ def simulate(case):
                     out.append(f"W {p} {int(closed)}")
             else:
                 count += 1
+
+        # Optimizer hold at the window report
+        # The report lands 3 cycles into the period, before any event of the
+        # period, so only a soft start carried over can hold the new window's flag.
+        if report is not None:
+            if report:
+                hold = True
+            elif not soft_before:
+                hold = False
 
         # Samples and rail current
         in_window = seq in (MON, ACC)
@@ -431,6 +449,8 @@ def simulate(case):
         soft = any(states[r] == RAIL_SOFT_START for r in range(rails))
         if seq != IDLE and (event or soft):
             flag = True
+        if flag:
+            hold = True
 
         # Commands
         cmd = record["cmd"] & 3
@@ -1072,7 +1092,7 @@ def check_case(case, results, expected):
         assert codes[:3] == [VERDICT_NONE] * 3 and plain, f"look: verdicts {codes}"
     if case.name == "pwrest_vset":
         flags = [v[3] for v in verdicts]
-        assert flags == ["1", "1", "0", "0", "0", "1", "0", "1", "0", "1"], f"vset: flags {flags}"
+        assert flags == ["1", "1", "1", "0", "1", "1", "1", "1", "0", "1"], f"vset: flags {flags}"
 
 
 def main():
