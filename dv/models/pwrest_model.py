@@ -704,7 +704,7 @@ def case_flags():
     events = {}
     restore = {}
     g = 0
-    for ev, arg, window, offset in sources + quiet:
+    for ev, arg, window, offset in sources:
         events[(g, window, offset)] = (ev, arg)
         if ev == EV_NACT and arg != 6:
             restore[g] = (EV_NACT, 6)
@@ -717,13 +717,24 @@ def case_flags():
     for group, value in restore.items():
         events[(group + 1, -1, 0)] = value
 
+    # The last source leaves the optimizer's hold standing into the next
+    # group, so a spacer group with no event runs ahead of the quiet ones.
+    case.spacers = [g]
+    g += 1
+    for ev, arg, window, offset in quiet:
+        events[(g, window, offset)] = (ev, arg)
+        g += 1
+    case.quiet = list(range(g - len(quiet), g))
+
     # Rail held in soft start through one group, then regulating again
     events[(g, 0, -2)] = (EV_STATE, RAIL_SOFT_START)
     events[(g + 1, -1, 0)] = (EV_STATE, RAIL_REGULATE)
-    g += 1
+    case.spacers.append(g + 1)
+    g += 2
 
     # Load step between W2 and W3, exactly the limit and just above it
     load_groups = {g: 5, g + 1: 6}
+    case.load_groups = [g, g + 1]
     g += 2
 
     def irail(grp, t):
@@ -1005,15 +1016,17 @@ def case_look():
 def case_vset():
     """Set-point changes: a change of a regulating rail's code flags the group
     in W1's settle, in the last period of W4 and in a later settle. A rewrite
-    of the same code, a change on a rail that is off and one in the lead-in
-    flag nothing, and the contrast takes the codes of the boundary that ends
-    W4."""
+    of the same code and a change on a rail that is off flag nothing. A change
+    in the lead-in, like one in the last period of the previous group's W4,
+    flags no window but leaves the optimizer's hold standing at the group's B
+    boundary, so the group is flagged. The contrast takes the codes of the
+    boundary that ends W4."""
     case = Case("pwrest_vset", rails=2, win_blk=0, settle=2, var_shift=2,
                 states=(RAIL_REGULATE, RAIL_OFF), load_delta=1023)
     events = {
         (0, 0, -2): (EV_VSET, 810),
         (1, 3, 31): (EV_VSET, 800),
-        (2, 1, 4): (EV_VSET, 800),
+        (8, 1, 4): (EV_VSET, 800),
         (3, 1, 4): (EV_VSET, (1 << 10) | 900),
         (4, -1, 0): (EV_VSET, 790),
         (5, 1, -1): (EV_VSET, 800),
@@ -1040,8 +1053,24 @@ CASES = [case_const, case_ramp, case_quad, case_noise, case_step, case_mirror, c
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
+def group_windows(expected):
+    """Window reports of every group, in group order."""
+    groups, current = [], None
+    for line in expected:
+        field = line.split()
+        if field[0] == "N":
+            current = []
+        elif field[0] == "W" and current is not None:
+            current.append(field[2])
+        elif field[0] == "V":
+            groups.append(current)
+            current = None
+    return groups
+
+
 def check_case(case, results, expected):
     verdicts = [line.split() for line in expected if line.startswith("V ")]
+    windows = group_windows(expected)
     if case.name == "pwrest_ramp":
         assert results and all(dp == 0 for dp, _, _, _ in results), "ramp: dP not zero"
     if case.name == "pwrest_quad":
@@ -1059,6 +1088,13 @@ def check_case(case, results, expected):
         assert verdicts[4][8:10] == ["0", "0"] and verdicts[4][10] == "1", "pool: not cleared"
         assert int(verdicts[5][8]) == int(verdicts[4][5]) + int(verdicts[5][5]), \
             "pool: pair not summed"
+    if case.name == "pwrest_flags":
+        flags = [v[3] for v in verdicts]
+        for g in case.spacers:
+            assert flags[g] == "1" and windows[g] == ["0"] * 4, f"flags: spacer {g} not held"
+        for g in case.quiet:
+            assert flags[g] == "0", f"flags: quiet group {g} flagged"
+        assert [flags[g] for g in case.load_groups] == ["0", "1"], "flags: load limit"
     if case.name == "pwrest_contrast":
         flags = [v[3] for v in verdicts]
         assert flags == ["1", "0", "0", "1", "1", "0"], f"contrast: flags {flags}"
@@ -1093,6 +1129,8 @@ def check_case(case, results, expected):
     if case.name == "pwrest_vset":
         flags = [v[3] for v in verdicts]
         assert flags == ["1", "1", "1", "0", "1", "1", "1", "1", "0", "1"], f"vset: flags {flags}"
+        for g in (2, 4, 6):
+            assert windows[g] == ["0"] * 4, f"vset: group {g} flagged by a window"
 
 
 def main():
