@@ -300,6 +300,54 @@ that follows.
        and the light-load starts ``6p restart_800``,
        ``6p precharge_500_800``, ``6p precharge_1000_600``,
        ``6p start_heavy``, ``4p2 reset_restart``, ``4p2 fault_restart``
+   * - DR-40
+     - A flag in a group's lead-in sets the optimizer's hold, which is still
+       standing at the group's first B boundary, because the next window
+       report comes 3 cycles after it. The optimizer withholds B, all four
+       windows are clean, and the group was reported clean, so an A-A-A-A
+       group entered the pooled sum. A short run took a B-better decision
+       on such groups. The same case made ``6p dist_long_combined`` see a
+       result 264 periods after what its watch took for the group's start.
+     - High
+     - The estimator rebuilds the hold from its own window reports and flags
+       a group whose B boundary finds it standing (Interface Specification,
+       section 10.4). The disturbance watch places groups at the
+       estimator's group begin.
+     - ``6p opt_lead_hold`` (model), ``4p2 opt_settle_rail_b`` (model),
+       ``unit-pwrest pwrest_flags``, ``pwrest_rails``, ``pwrest_vset``
+       (model)
+   * - DR-41
+     - After a phase-set change at a duty above Dmax - 32k, a start delayed
+       by the low-side minimum on-time delays the next start again, so the
+       phase never returns to its new offset while the duty stays high
+       (phase set 000011 to 000111 at Dmax: phase 1 starts at count 160 in
+       every period instead of 106). Found by the offset proof.
+     - High
+     - The start after a delayed one is skipped, with LS left on, when it
+       also cannot go on time, so every phase starts on its new offset
+       within 971 cycles of the change (Interface Specification,
+       section 3).
+     - ``unit-dpwm dpwm_offset_late`` (six transitions at high duty, both
+       builds), ``unit-dpwm dpwm_shed``, the offset checker's
+       ``first_start_on_offset`` in every top-level test, proofs ``gate``,
+       ``dead_time_*`` and ``offset_*``
+   * - DR-42
+     - Rail B restarted after its OV crowbar latched OV again in soft start.
+       The crowbar leaves negative current in the inductors, the output
+       rings to -0.147 V, the set-point code stops at 0, and the loop's
+       first updates overshoot to 0.141 V at a 15 mV code, 100 mV above
+       the code on two samples. The old four- and two-phase banks would
+       reach about 0.57 V from -150 mV.
+     - High
+     - On a rising soft-start ramp OV latches only when the sample also
+       shows the output above the target, or reads full scale, so OV
+       protects at the larger of code + ``OV_THR`` and the target
+       (Interface Specification, section 7.2). The four- and two-phase
+       banks were redesigned against a restart from -150 mV.
+     - ``4p2 cover_faults_b``, ``4p2 ov_restart_a_discharged``,
+       ``_b_discharged``, ``_a_charged``, ``_b_charged``,
+       ``4p2 ov_soft_start_b`` (a real overvoltage in soft start is still
+       crowbarred), ``unit-seqopt seq_ov_ramp``
 
 3. Second Review
 ================
