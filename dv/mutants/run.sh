@@ -73,13 +73,17 @@ prove_case() {
   local name=$1 file=$2 module
   local dir=$out/$name
   module=$(basename "$file" .v)
+
+  # The modules the mutated one instantiates are read unchanged on both sides
+  local others
+  others=$(find "$root/rtl" -maxdepth 1 -name 'bvr_*.v' ! -name "$module.v" | sort | tr '\n' ' ')
   {
     echo "[gold]"
-    echo "read_verilog -sv -I$root/rtl/include $root/$file"
+    echo "read_verilog -sv -I$root/rtl/include $root/$file $others"
     echo "prep -top $module"
     echo
     echo "[gate]"
-    echo "read_verilog -sv -I$root/rtl/include $dir/$file"
+    echo "read_verilog -sv -I$root/rtl/include $dir/$file $others"
     echo "prep -top $module"
     echo
     echo "[strategy sat]"
