@@ -215,7 +215,7 @@ coefficient bank). Each names the test that measured it.
 | Input power above the grid minimum at 20 A over the 20 ms after convergence | within 0.2% within 1.5 s | 0.098%, converged 62.0 ms after `OPT_EN` (18 decisions) | `6p opt_conv_20a` seed 61 |
 | Same at 60 A | within 0.2% within 1.5 s | 0.123%, converged 88.6 ms after `OPT_EN` (22 decisions) | `6p opt_conv_60a` seed 62 |
 | Optimizer reference model against the starts and their side band, lead-ins, flags, pair tests, pooled sums, verdicts, status registers and dead times at the gates, runs above | no mismatch | 0 mismatches (60 A: 89 groups, 44 pairs, 1,127,808 edge periods) | `6p opt_conv_20a`, `_60a` (`+OPT_REF`) |
-| Steady load, 64-tick common-mode steps from the reset offset coefficients | no pair flagged | 0 of 4 pairs flagged at 20 A and at 60 A, worst pair residual 32 mW against 250 mW | `6p opt_pair_steady_20a`, `_60a` |
+| Steady load, 64-tick common-mode steps from the reset offset coefficients | no pair flagged | 0 of 4 pairs flagged at 20 A and at 60 A, largest pair residual 62 mW against the 250 mW limit | `6p opt_pair_steady_20a`, `_60a` |
 | Every pair flagged by a persistent load disturbance | STALLED sets, CONVERGED does not, no dead time moves | STALLED after 2 drops at the rerun limit, 4 of 4 pairs flagged, no decision, `IRQ_STATUS.STALLED` set, cleared by the next decision once the load is steady | `6p opt_stalled` |
 | `VSET` write in each settle period and each window of a group | flagged, no verdict, V unchanged | 8 of 8 flagged, V and `OPT_DECISIONS` unchanged | `6p opt_vset_flag` (model) |
 | Flag in the lead-in, B withheld by the optimizer's hold | group flagged | both held groups flagged, no decision | `6p opt_lead_hold` (model) |
