@@ -35,7 +35,6 @@ UNITS = [
 COVER_SOURCE = "dv/checkers/bvr_cover_chk.sv"
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s*(?:property\b|\()", re.M)
 EXCLUSIONS = "dv/coverage/exclusions.txt"
-KNOWN_MISSES = "dv/coverage/known_misses.txt"
 
 
 class Failure(Exception):
@@ -198,26 +197,6 @@ def apply_exclusions(info, exclusions):
 # -----------------------------------------------------------------------------
 # Cover points from the merged data file
 # -----------------------------------------------------------------------------
-def read_known_misses(root, labels, problems):
-    known = {}
-    path = os.path.join(root, KNOWN_MISSES)
-    if not os.path.exists(path):
-        return known
-    with open(path) as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            fields = text.split(None, 1)
-            if len(fields) < 2:
-                problems.append(f"{KNOWN_MISSES}:{number} gives no reason")
-            elif fields[0] not in labels:
-                problems.append(f"{KNOWN_MISSES}:{number} names no cover point")
-            else:
-                known[fields[0]] = fields[1]
-    return known
-
-
 def read_points(path, problems):
     points = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
@@ -360,7 +339,6 @@ def main():
     with open(os.path.join(root, COVER_SOURCE)) as handle:
         labels = COVER_LABEL.findall(handle.read())
     missed = [label for label in labels if points.get(label, 0) == 0]
-    known = read_known_misses(root, labels, problems)
     report.append("")
     report.append(f"Cover points: {len(labels) - len(missed)} of {len(labels)} hit")
     for label in labels:
@@ -368,28 +346,19 @@ def main():
         state = "MISSED" if not count else "hit"
         if count is None:
             state = "MISSED, no data"
-        if not count and label in known:
-            state += ", known"
         report.append(f"  {label:<28} {state:<16} {count or 0}")
-    for label in missed:
-        if label in known:
-            report.append(f"known miss: {label}: {known[label]}")
-    for label in sorted(set(known) - set(missed)):
-        report.append(f"listed as a known miss but hit: {label}")
-    unlisted = [label for label in missed if label not in known]
     for label in sorted(set(points) - set(labels)):
         problems.append(f"cover point {label} in the data is not in {COVER_SOURCE}")
 
     # Verdict
     for problem in problems:
         report.append(f"error: {problem}")
-    passed = all_pass and not unlisted and not problems
+    passed = all_pass and not missed and not problems
     report.append("")
     report.append(f"coverage: {'PASS' if passed else 'FAIL'}, lines "
                   f"{percent(total[0], total[1]):.1f}%, branches {percent(total[2], total[3]):.1f}% "
                   f"(targets {LINE_TARGET:.0f}% in total and in every unit), "
-                  f"{len(labels) - len(missed)} of {len(labels)} cover points hit, "
-                  f"{len(missed) - len(unlisted)} known misses")
+                  f"{len(labels) - len(missed)} of {len(labels)} cover points hit")
     text = "\n".join(report) + "\n"
     with open(os.path.join(out, "report.txt"), "w") as handle:
         handle.write(text)
