@@ -445,7 +445,11 @@ Other open points:
   UDP tables. The Icarus run uses the PDK's own models.
 - The 4+2 load steps and latency run with the testbench coefficient banks.
 - Race tests cover the 4+2 build for the front-end registers only.
-- CI on 2 cores was not measured. The recorded test times add up to about
-  CPU_MINUTES CPU-minutes, so `make ci` with `JOBS=2` would take over an hour.
+- CI on 2 cores was not measured. The builds and runs of the last `make test`
+  add up to 15,890 s (measured while synthesis and other simulations shared
+  the machine), so `make ci` with `JOBS=2` would take about two hours, over
+  the 90-minute aim. Two convergence seeds moved to `make long`; the
+  coverage-instrumented convergence and 4+2 optimizer runs are the rest of
+  the cost.
 - Release 1.0 is not declared. The layouts, `make long` on the present
   design and the failures above stand in its way.
