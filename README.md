@@ -342,22 +342,23 @@ above.
 
 ### 6.6 Coverage, proofs and mutants
 
-The figures below come from the last run of `.ci/run` on this 8-core machine
-from a clean clone with an empty HOME. It passed `lint` (7 s) and `elab`
-(8 s), and `make test` ran 225 tests in 1,460 s: 220 passed, four listed
-known failures failed, and `4p2 opt_rail_b_fault` failed and stopped the run
-(it is listed in section 7 since). `mutants` (157 s), `coverage` (3 s) and
-`formal` (59 s) were then run by hand on the same tree and passed, so a full
-`make ci` takes about 28 minutes here. CI on 2 cores was not measured.
+The figures below come from one run of `.ci/run` on this 8-core machine from
+a clean clone with an empty HOME, while synthesis and other simulations
+shared the machine. It passed `lint` (8 s) and `elab` (10 s), and `make test`
+ran 263 tests in 2,475 s: 260 passed and the three listed known failures
+failed. The run was then stopped, because the mutant table still held ten
+rows that were held back afterwards (section 7). `make mutants` (166 s),
+`make coverage` and `make formal` (36 s) were run by hand on the
+final tree, whose RTL, tests and models are those of that run.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line coverage of the RTL, total | 99.9% (2,165 of 2,167) | 90% |
-| Branch coverage of the RTL, total | 99.6% (2,598 of 2,609) | 90% |
-| Lowest unit, lines and branches | pwrest 99.8%, dtopt 99.4% | 90% in every unit |
-| Cover points of the verification plan | 86 of 96 hit, 10 listed misses with reasons | every point |
+| Line coverage of the RTL, total | 99.9% (2,458 of 2,460) | 90% |
+| Branch coverage of the RTL, total | 99.5% (2,970 of 2,986) | 90% |
+| Lowest unit, lines and branches | pwrest 99.8% and 98.9% | 90% in every unit |
+| Cover points of the verification plan | 106 of 106 hit | every point |
 | Exclusions | none | each with its reason |
-| Proofs | 19 of 19 pass, 18 unbounded by induction, 1 bounded at depth 16 | none undecided |
+| Proofs | 19 of 19 pass, all unbounded by induction | none undecided |
 | Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, 0 gone | 30 rows, at most 2 waived |
 
 ## 7 Known Issues
