@@ -333,12 +333,12 @@ further cells across unit boundaries.
 ### 6.5 Gate-level checks
 
 The figures below were measured by `make gls` on the netlists of `make synth`
-above.
+above, so on the present RTL.
 
 | Build | Reset from X in Icarus | `gls_regulate` in Verilator |
 |---|---|---|
-| `bvr_vrc_6p` | every output known after reset and in every register read | REGULATE at cycle 284,348, output 0.7988 to 0.8011 V |
-| `bvr_vrc_4p2` | as above | REGULATE at cycle 337,806, rail A 0.7991 to 0.8003 V, rail B 0.7983 to 0.8002 V |
+| `bvr_vrc_6p` | every output known after reset and in every register read (256 reads) | REGULATE at cycle 271,146, output 0.7997 to 0.8005 V |
+| `bvr_vrc_4p2` | as above | REGULATE at cycle 309,148, rail A 0.7989 to 0.8001 V, rail B 0.7987 to 0.7994 V |
 
 ### 6.6 Coverage, proofs and mutants
 
