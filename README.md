@@ -238,10 +238,11 @@ of every edge over 10 to 205 ticks. The excess is therefore a model figure.
 A rail reports converged once both common-mode groups have converged, and
 per-phase trim then runs as tracking.
 
-The runs of `make long` below were made once, outside CI, on the design
-before the DPWM change of section 7 and the last six-phase reset bank (same
-estimator and optimizer). The 1.5 s runs were not run on the pooled
-decisions.
+The runs of `make long` below were made once, outside CI, on an earlier
+design with the pooled decisions but without the pair test, the pair
+variance, the rerun limit, the longer pool, the held-B flag and the skipped
+late start. None was rerun on the present design, and the 1.5 s runs were not
+run on the pooled decisions.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
