@@ -287,11 +287,12 @@ def load_step(rail, bank, loads, t_up=60e-6, t_down=160e-6, t_end=260e-6):
     return np.max(np.abs(trace[up:] - VOUT))
 
 
-def restart_overshoot(rail, bank):
-    """Largest output above the soft-start set point after a start from
-    RESTART_DIP below it, at the soft-start gain and UMIN."""
+def soft_start(rail, bank, dip, periods, target, sample):
+    """Soft start with no load from dip below a code of 0, the code rising by
+    1 mV per period up to target (None for no limit), at the soft-start gain
+    and UMIN. Calls sample(code, err) at every error sample and returns the
+    highest output less its code and the highest output."""
     phases = rail.phases
-    cycles = RESTART_PERIODS * PERIOD_CYC
     offsets, starts, slot_of_request = rail_timing(phases)
     soft_shift = int(round(np.log2(1.0 / SOFT_GAIN)))
 
@@ -302,22 +303,24 @@ def restart_overshoot(rail, bank):
     first = True
     duty = UMIN
     current = [0.0] * phases
-    v_cap = -RESTART_DIP
-    v_set = 0.0
+    v_cap = -dip
+    code = 0
     hs_begin = [None] * phases
     hs_end = [None] * phases
     queue = []
-    worst = -np.inf
-    for c in range(cycles):
-        if c % PERIOD_CYC == 0 and c > 0:
-            v_set += 1e-3
+    worst, v_high = -np.inf, -np.inf
+    for c in range(periods * PERIOD_CYC):
+        if c % PERIOD_CYC == 0 and c > 0 and (target is None or code < target):
+            code += 1
         v_out = v_cap + ESR * sum(current)
-        worst = max(worst, v_out - v_set)
+        worst = max(worst, v_out - code * 1e-3)
+        v_high = max(v_high, v_out)
 
         # error sample at the soft-start gain, first update from the preset
         if (c % PERIOD_CYC) in slot_of_request:
-            code = int(np.clip(np.round((v_out - v_set) / ERR_LSB), -128, 127))
-            queue.append((c + READY_CYC, (code * ERR_SCALE) >> soft_shift))
+            err = int(np.clip(np.round((v_out - code * 1e-3) / ERR_LSB), -ERR_FULL - 1, ERR_FULL))
+            sample(code, err)
+            queue.append((c + READY_CYC, (err * ERR_SCALE) >> soft_shift))
         while queue and queue[0][0] == c:
             e = queue.pop(0)[1]
             if first:
@@ -333,64 +336,34 @@ def restart_overshoot(rail, bank):
 
         switch_phases(c, duty, offsets, starts, hs_begin, hs_end, current, v_out)
         v_cap += sum(current) / C_OUT * T_CLK
-    return worst
+    return worst, v_high
+
+
+def restart_overshoot(rail, bank):
+    """Largest output above the soft-start set point after a start from
+    RESTART_DIP below it."""
+    return soft_start(rail, bank, RESTART_DIP, RESTART_PERIODS, None, lambda *args: None)[0]
 
 
 def crowbar_restart(rail, bank):
-    """Soft start from CROWBAR_DIP below a code of 0 towards VOUT with no load.
-    Returns the highest output, the highest error code, the highest error code
-    that the OV check of a rising ramp would take, and whether OV trips."""
-    phases = rail.phases
-    offsets, starts, slot_of_request = rail_timing(phases)
-    soft_shift = int(round(np.log2(1.0 / SOFT_GAIN)))
+    """Soft start from CROWBAR_DIP below a code of 0 towards VOUT. Returns the
+    highest output, the highest error code, the highest error code that the
+    OV check of a rising ramp would take, and whether OV trips."""
     target = int(round(VOUT * 1e3))
+    seen = {"err_high": -ERR_FULL - 1, "taken_high": -ERR_FULL - 1, "over_before": False,
+            "tripped": False}
 
-    coef = np.array(bank[0:6], dtype=np.int64)
-    u_preset = UMIN * int(U_PER_TICK)
-    errors = [0, 0]
-    outputs = [u_preset] * 3
-    first = True
-    duty = UMIN
-    current = [0.0] * phases
-    v_cap = -CROWBAR_DIP
-    code = 0
-    hs_begin = [None] * phases
-    hs_end = [None] * phases
-    queue = []
-    v_high, err_high, taken_high = -np.inf, -ERR_FULL - 1, -ERR_FULL - 1
-    over_before, tripped = False, False
-    for c in range(CROWBAR_PERIODS * PERIOD_CYC):
-        if c % PERIOD_CYC == 0 and c > 0 and code < target:
-            code += 1
-        v_out = v_cap + ESR * sum(current)
-        v_high = max(v_high, v_out)
+    def sample(code, err):
+        seen["err_high"] = max(seen["err_high"], err)
+        taken = code >= target or 2 * err > target - code or err == ERR_FULL
+        if taken:
+            seen["taken_high"] = max(seen["taken_high"], err)
+        over = err > OV_THR_CODES
+        seen["tripped"] = seen["tripped"] or (over and seen["over_before"] and taken)
+        seen["over_before"] = over
 
-        # error sample, OV check of a rising ramp, soft-start gain
-        if (c % PERIOD_CYC) in slot_of_request:
-            err = int(np.clip(np.round((v_out - code * 1e-3) / ERR_LSB), -ERR_FULL - 1, ERR_FULL))
-            err_high = max(err_high, err)
-            taken = code >= target or 2 * err > target - code or err == ERR_FULL
-            if taken:
-                taken_high = max(taken_high, err)
-            over = err > OV_THR_CODES
-            tripped = tripped or (over and over_before and taken)
-            over_before = over
-            queue.append((c + READY_CYC, (err * ERR_SCALE) >> soft_shift))
-        while queue and queue[0][0] == c:
-            e = queue.pop(0)[1]
-            if first:
-                total = int(coef[0] * e + (u_preset << bank[6]))
-                u = min(max(total >> bank[6], UMIN * 256), UMAX * 256)
-                first = False
-            else:
-                u = comp_update(coef, bank[6], e, errors, outputs)
-            errors = [e, errors[0]]
-            outputs = [u, outputs[0], outputs[1]]
-            duty = u >> 8
-
-        switch_phases(c, duty, offsets, starts, hs_begin, hs_end, current, v_out)
-        v_cap += sum(current) / C_OUT * T_CLK
-    return v_high, err_high, taken_high, tripped
+    v_high = soft_start(rail, bank, CROWBAR_DIP, CROWBAR_PERIODS, target, sample)[1]
+    return v_high, seen["err_high"], seen["taken_high"], seen["tripped"]
 
 
 # -----------------------------------------------------------------------------
