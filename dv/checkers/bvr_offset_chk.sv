@@ -170,7 +170,10 @@ module bvr_offset_chk #(
   // ---------------------------------------------------------------------------
   // Every phase that is active after a change of its rail's phase set must
   // start on its new offset within StartBound cycles, unless a fault
-  // response, a cut or a further change reaches it first.
+  // response, a cut or a further change reaches it first. Only a start that
+  // takes LS off counts, so a phase added from OFF is counted at its second
+  // start. The cycle of the change counts as 0. offset_bound.sby proves the
+  // same property per phase with these events and this count.
   logic [Phases-1:0] watch_q;
   logic [Phases-1:0] late_q;
   int                wait_q       [Phases];

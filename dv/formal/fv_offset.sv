@@ -201,7 +201,8 @@ module fv_offset #(
       // Properties
       // -----------------------------------------------------------------------
       // The latch decision follows a new count 3 cycles after it, and a
-      // settled phase starts on its offset in every period.
+      // settled phase starts on its offset in every period. The time to the
+      // first on-offset start is proved in fv_offset_bound.sv.
       always @* begin
         if (rst_n && !first_q) begin
           if (stable_q >= 4'd3 && phase_on_q[g]) begin

@@ -3,10 +3,9 @@
 # =============================================================================
 # One task per build and phase, because the induction step of all six phases
 # at once takes the solver over ten minutes.
-# The time from a count change to the first start on the new offset is
-# checked in simulation only (bvr_offset_chk). At a duty near Dmax a start
-# delayed by the LS minimum on-time delays the next start again, so the
-# present delay rule gives no bound that could be proved here.
+# These tasks prove that a phase stays on its offset from its first on-offset
+# start. That the first such start comes within 971 cycles of the change is
+# proved by offset_bound.sby.
 
 [tasks]
 six_phase_0

@@ -20,7 +20,7 @@ case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
 # Tools
 # -----------------------------------------------------------------------------
 missing=0
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: $tool not found"
     missing=1
