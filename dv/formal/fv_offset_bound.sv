@@ -283,11 +283,14 @@ module fv_offset_bound #(
   // ---------------------------------------------------------------------------
   // Slots still needed
   // ---------------------------------------------------------------------------
-  // The deadline counts the wait, the cycles to the next slot and one period
-  // for every further slot that the phase can still need. A start is counted
+  // At each slot the phase starts on its offset, starts from OFF, keeps LS
+  // on, delays its start, or misses the latch behind an earlier start.
+  // slots_left bounds the slots still needed from the present state, and the
+  // deadline adds one period for each slot after the next. A start is counted
   // only at a slot, so the deadline must never pass the bound.
 
-  // A start decision taken in cycles - 1 cycles from now passes with fine code f
+  // True when a start decision made cycles - 1 cycles from now would pass for
+  // fine code f
   function automatic start_ready(input [10:0] cycles, input [4:0] f);
     reg [11:0] ls_span;
     reg [ 3:0] ls_at;
