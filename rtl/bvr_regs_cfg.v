@@ -230,6 +230,12 @@ module bvr_regs_cfg #(
   // ===========================================================================
   // The store takes a written phase in the period-strobe cycle itself, so the
   // write pulses are combinational from the pending flags.
+  //
+  // Each floor field fills one byte lane and every stored floor is already
+  // saturated, so the write data is saturated once for all phases.
+  wire [31:0] floor_data = floor_word(pwdata_i);
+  wire [31:0] floor_mask = strobe_mask_i & BVR_MASK_DT_PAIR;
+
   generate
     for (g = 0; g < BVR_PHASES; g = g + 1) begin : g_phase
       reg  [31:0] dt_cmd_q;
@@ -237,7 +243,7 @@ module bvr_regs_cfg #(
       reg         dt_pend_q;
       reg         floor_pend_q;
       wire [31:0] dt_cmd_value = write_merge(dt_cmd_q, BVR_MASK_DT_PAIR);
-      wire [31:0] floor_value = floor_word(write_merge(floor_q, BVR_MASK_DT_PAIR));
+      wire [31:0] floor_value = (floor_q & ~floor_mask) | (floor_data & floor_mask);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
