@@ -10,11 +10,17 @@ root=$(cd "$here/../.." && pwd)
 table=${MUTANTS_TABLE:-$here/mutants.tsv}
 waivers=${MUTANTS_WAIVERS:-$here/waivers.txt}
 proofs=${MUTANTS_PROOFS:-$here/proofs.txt}
+invariants=${MUTANTS_INVARIANTS:-$here/invariants.txt}
 out=$(realpath -m "${OUT:-build}/mutants")
 jobs=${JOBS:-$(nproc)}
 timeout=${MUTANT_TIMEOUT:-600}
+proof_timeout=${MUTANT_PROOF_TIMEOUT:-300}
 given=${MUTANT_BASELINE:+$(realpath -m "$MUTANT_BASELINE")}
 [[ -f $given ]] || given=
+
+# abc and yices hang when TERM is unset or dumb, or TMPDIR is long
+export TMPDIR=/tmp
+case "${TERM:-dumb}" in dumb) export TERM=xterm ;; esac
 
 # Each case builds and runs with two jobs, so half as many cases run at once.
 case_jobs=$((jobs < 2 ? 1 : 2))
@@ -65,17 +71,30 @@ run_case() {
 }
 
 # -----------------------------------------------------------------------------
-# Equivalence proof of a surviving mutant with eqy
+# Equivalence proof of a surviving mutant
 # -----------------------------------------------------------------------------
-# The mutated file of the case is compared with the original, its module taken
-# from the file name. The proof file then holds PROVED or UNPROVED.
+# The proof file ends as PROVED, or UNPROVED with the reason.
 prove_case() {
-  local name=$1 file=$2 module
+  local name=$1
+  local dir=$out/$name
+
+  rm -f "$dir/proof"
+  if [[ -n ${invariant_of[$name]+set} ]]; then
+    prove_sequential "$@" > "$dir/proof.log" 2>&1 || true
+  else
+    prove_combinational "$@" > "$dir/proof.log" 2>&1 || true
+  fi
+  [[ -s $dir/proof ]] || echo "UNPROVED, no verdict" > "$dir/proof"
+}
+
+# eqy compares the mutated file with the original register by register, so it
+# only suits a mutant that leaves the next state of every register unchanged.
+prove_combinational() {
+  local name=$1 file=$2 module others
   local dir=$out/$name
   module=$(basename "$file" .v)
 
   # The modules the mutated one instantiates are read unchanged on both sides
-  local others
   others=$(find "$root/rtl" -maxdepth 1 -name 'bvr_*.v' ! -name "$module.v" | sort | tr '\n' ' ')
   {
     echo "[gold]"
@@ -90,11 +109,99 @@ prove_case() {
     echo "use sat"
     echo "depth 1"
   } > "$dir/equiv.eqy"
-  if (cd "$dir" && timeout "$timeout" eqy -f equiv.eqy > eqy.log 2>&1) &&
+  if (cd "$dir" && timeout "$proof_timeout" eqy -f equiv.eqy > eqy.log 2>&1) &&
     grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
     echo PROVED > "$dir/proof"
   else
-    echo UNPROVED > "$dir/proof"
+    echo "UNPROVED, eqy found no equivalence" > "$dir/proof"
+  fi
+}
+
+# Both copies are flattened, and the mutated copy is cut at its registers: it
+# reads the registers of the original copy, all but the free ones, and its next
+# state is held for a cycle and compared with the original's. The harness
+# asserts the reset in the first cycle and checks equal outputs, equal next
+# state and the row's invariant, which k-induction then proves for every cycle.
+# Registers without a reset therefore start alike in both copies.
+prove_sequential() {
+  local name=$1 file=$2
+  local dir=$out/$name work=$out/$name/seq
+  local top free depth invariant copy source tool
+  IFS=$'\t' read -r top free depth invariant <<< "${invariant_of[$name]}"
+  [[ $top == - ]] && top=$(basename "$file" .v)
+  [[ $free == - ]] && free=
+  [[ $invariant == - ]] && invariant=
+
+  for tool in yosys sby yosys-smtbmc yices-smt2 python3; do
+    if ! command -v "$tool" > /dev/null; then
+      echo "UNPROVED, $tool not found" > "$dir/proof"
+      return
+    fi
+  done
+
+  rm -rf "$work"
+  mkdir -p "$work"
+  for copy in gold gate; do
+    source=$root/rtl
+    [[ $copy == gate ]] && source=$dir/rtl
+
+    # Out-of-range part selects read as zero in both copies
+    if ! yosys -q -l "$work/$copy.log" -p "
+      read_verilog -sv -I$source/include $(find "$source" -maxdepth 1 -name 'bvr_*.v' | sort | tr '\n' ' ')
+      hierarchy -top $top
+      proc
+      flatten
+      opt_clean
+      techmap t:\$shiftx
+      opt_clean
+      setundef -zero
+      rename $top mutant_$copy
+      write_json $work/$copy.json" > /dev/null; then
+      echo "UNPROVED, yosys failed on the $copy copy" > "$dir/proof"
+      return
+    fi
+  done
+
+  if ! python3 "$here/miter.py" --gold "$work/gold.json" --gate "$work/gate.json" \
+    --gate-out "$work/gate_cut.json" --free "$free" --invariant "$invariant" \
+    --harness "$work/harness.sv"; then
+    echo "UNPROVED, no harness" > "$dir/proof"
+    return
+  fi
+
+  {
+    echo "[options]"
+    echo "mode prove"
+    echo "depth $depth"
+    echo
+    echo "[engines]"
+    echo "smtbmc yices"
+    echo
+    echo "[script]"
+    echo "read_json gold.json"
+    echo "read_json gate_cut.json"
+    echo "read_verilog -formal harness.sv"
+    echo "prep -top mutant_proof"
+    echo "flatten"
+    echo "opt_merge"
+    echo "opt_clean"
+    echo
+    echo "[files]"
+    echo "$work/gold.json"
+    echo "$work/gate_cut.json"
+    echo "$work/harness.sv"
+  } > "$work/proof.sby"
+
+  if (cd "$work" && timeout "$proof_timeout" sby -f proof.sby > sby.log 2>&1) &&
+    grep -q "successful proof by k-induction" "$work/sby.log" &&
+    grep -q "^PASS" "$work/proof/status" 2> /dev/null; then
+    echo PROVED > "$dir/proof"
+  elif grep -q "DONE (FAIL" "$work/sby.log"; then
+    echo "UNPROVED, an assertion fails within $depth cycles of reset in $work/proof" > "$dir/proof"
+  elif grep -q "returned FAIL for induction" "$work/sby.log"; then
+    echo "UNPROVED, the assertions are not $depth-inductive in $work/proof" > "$dir/proof"
+  else
+    echo "UNPROVED, no verdict within $proof_timeout s in $work/sby.log" > "$dir/proof"
   fi
 }
 
@@ -130,6 +237,12 @@ while read -r id reason; do
   [[ -z $id || $id == \#* ]] && continue
   proof_of[$id]=${reason:-}
 done < "$proofs"
+
+declare -A invariant_of=()
+while IFS=$'\t' read -r id top free depth invariant; do
+  [[ -z $id || $id == \#* ]] && continue
+  invariant_of[$id]=$top$'\t'$free$'\t'$depth$'\t'$invariant
+done < "$invariants"
 
 # -----------------------------------------------------------------------------
 # Run the unmutated tests and every row
@@ -194,12 +307,20 @@ for id in "${order[@]}"; do
 done
 wait
 
-# Survivors listed for a proof get one
+# Survivors listed for a proof get one, each with two solvers running
+parallel=$(((jobs + 1) / 2))
+running=0
 for id in "${ids[@]}"; do
   if [[ -n ${proof_of[$id]+set} && $(cat "$out/$id/status" 2> /dev/null) == PASS ]]; then
-    prove_case "$id" "${file_of[$id]}"
+    prove_case "$id" "${file_of[$id]}" &
+    running=$((running + 1))
+    if [[ $running -ge $parallel ]]; then
+      wait -n || true
+      running=$((running - 1))
+    fi
   fi
 done
+wait
 
 # -----------------------------------------------------------------------------
 # Report
@@ -221,12 +342,20 @@ for id in "${ids[@]}"; do
   case $(status_of "$id") in
     FAIL) result="killed"; killed=$((killed + 1)) ;;
     PASS)
-      if [[ -n ${proof_of[$id]+set} && $(cat "$out/$id/proof" 2> /dev/null) == PROVED ]]; then
-        result="survived, proved equivalent by eqy: ${proof_of[$id]}"
+      proof=$(cat "$out/$id/proof" 2> /dev/null || true)
+      if [[ -n ${proof_of[$id]+set} && $proof == PROVED ]]; then
+        if [[ -n ${invariant_of[$id]+set} ]]; then
+          result="survived, proved equivalent by k-induction: ${proof_of[$id]}"
+        else
+          result="survived, proved equivalent by eqy: ${proof_of[$id]}"
+        fi
         proved=$((proved + 1))
       elif [[ -n ${reason_of[$id]+set} ]]; then
         result="survived, waived: ${reason_of[$id]}"
         waived=$((waived + 1))
+      elif [[ -n ${proof_of[$id]+set} ]]; then
+        result="SURVIVED, $proof"
+        survived=$((survived + 1))
       else
         result="SURVIVED"
         survived=$((survived + 1))
