@@ -125,11 +125,12 @@ prove_combinational() {
 # Registers without a reset therefore start alike in both copies.
 prove_sequential() {
   local name=$1 file=$2
-  local dir=$out/$name work=$out/$name/seq
-  local top free depth invariant copy source tool
-  IFS=$'\t' read -r top free depth invariant <<< "${invariant_of[$name]}"
+  local dir=$out/$name
+  local top free depth settings invariant setting tool
+  IFS=$'\t' read -r top free depth settings invariant <<< "${invariant_of[$name]}"
   [[ $top == - ]] && top=$(basename "$file" .v)
   [[ $free == - ]] && free=
+  [[ $settings == - ]] && settings=default
   [[ $invariant == - ]] && invariant=
 
   for tool in yosys sby yosys-smtbmc yices-smt2 python3; do
@@ -139,7 +140,22 @@ prove_sequential() {
     fi
   done
 
-  rm -rf "$work"
+  # Every parameter setting must be proved
+  rm -rf "$dir/seq"
+  for setting in $settings; do
+    prove_setting "$name" "$top" "$free" "$depth" "$setting" "$invariant"
+    [[ $(cat "$dir/proof" 2> /dev/null) == PROVED ]] || return
+  done
+}
+
+prove_setting() {
+  local name=$1 top=$2 free=$3 depth=$4 setting=$5 invariant=$6
+  local dir=$out/$name work=$out/$name/seq/$5
+  local copy source chparam=
+
+  if [[ $setting != default ]]; then
+    chparam="-chparam ${setting%%=*} ${setting#*=}"
+  fi
   mkdir -p "$work"
   for copy in gold gate; do
     source=$root/rtl
@@ -148,7 +164,7 @@ prove_sequential() {
     # Out-of-range part selects read as zero in both copies
     if ! yosys -q -l "$work/$copy.log" -p "
       read_verilog -sv -I$source/include $(find "$source" -maxdepth 1 -name 'bvr_*.v' | sort | tr '\n' ' ')
-      hierarchy -top $top
+      hierarchy -top $top $chparam
       proc
       flatten
       opt_clean
@@ -157,7 +173,7 @@ prove_sequential() {
       setundef -zero
       rename $top mutant_$copy
       write_json $work/$copy.json" > /dev/null; then
-      echo "UNPROVED, yosys failed on the $copy copy" > "$dir/proof"
+      echo "UNPROVED, yosys failed on the $copy copy with $setting parameters" > "$dir/proof"
       return
     fi
   done
@@ -165,7 +181,7 @@ prove_sequential() {
   if ! python3 "$here/miter.py" --gold "$work/gold.json" --gate "$work/gate.json" \
     --gate-out "$work/gate_cut.json" --free "$free" --invariant "$invariant" \
     --harness "$work/harness.sv"; then
-    echo "UNPROVED, no harness" > "$dir/proof"
+    echo "UNPROVED, no harness with $setting parameters" > "$dir/proof"
     return
   fi
 
@@ -239,9 +255,9 @@ while read -r id reason; do
 done < "$proofs"
 
 declare -A invariant_of=()
-while IFS=$'\t' read -r id top free depth invariant; do
+while IFS=$'\t' read -r id top free depth settings invariant; do
   [[ -z $id || $id == \#* ]] && continue
-  invariant_of[$id]=$top$'\t'$free$'\t'$depth$'\t'$invariant
+  invariant_of[$id]=$top$'\t'$free$'\t'$depth$'\t'$settings$'\t'$invariant
 done < "$invariants"
 
 # -----------------------------------------------------------------------------
