@@ -326,11 +326,15 @@ that follows.
      - The start after a delayed one is skipped, with LS left on, when it
        also cannot go on time, so every phase starts on its new offset
        within 971 cycles of the change (Interface Specification,
-       section 3).
+       section 3). The bound is proved for every phase of both builds, with
+       no all-off, crowbar, overcurrent cut, shed or further change between
+       the phase-set change and the start. With the skip removed the proof
+       no longer closes.
      - ``unit-dpwm dpwm_offset_late`` (six transitions at high duty, both
        builds), ``unit-dpwm dpwm_shed``, the offset checker's
        ``first_start_on_offset`` in every top-level test, proofs ``gate``,
-       ``dead_time_*`` and ``offset_*``
+       ``dead_time_*``, ``offset_*`` and ``offset_bound_*`` (unbounded,
+       induction depth 4)
    * - DR-42
      - Rail B restarted after its OV crowbar latched OV again in soft start.
        The crowbar leaves negative current in the inductors, the output
@@ -554,6 +558,19 @@ row says what the last runs showed.
        (it changes sign between neighbouring LH steps at 20 A), so a pair
        limit that a steady load never trips (250 mW) is above the bias of
        the ripple (97 mW seen) and of the turnaround pair (85 mW seen).
+       Most of the offset comes from requesting the mid-pulse sample in
+       whole cycles. The request lands 0 to 31 ticks before the true
+       midpoint, and with the phases' fine offsets the rail reading is a
+       saw-tooth of about 13 mW per tick of the midpoint, 60 to 80 mW peak
+       to peak per group, that moves with DT_LH, the duty, the load and the
+       trims. The diode's share of the waveform adds a small term that is
+       linear in the dead time (about 380 in the coefficient's units at
+       20 A and at 60 A). A request dithered over 32 periods by the
+       bit-reversed walk index leaves under 10 mW on steady pairs in a
+       replay of the plant's inductor current, and a prototype with a
+       60 mW limit passed ``6p opt_load_ripple``, ``opt_pair_steady_20a``
+       and ``_60a``, ``opt_conv_20a`` and ``opt_conv_60a`` and flagged the
+       turnaround pair of ``6p opt_load_ramp`` (74 mW). It is not built.
      - ``6p opt_pair_steady_20a`` and ``_60a`` (64-tick steps never
        flagged), ``unit-pwrest pwrest_pair``, ``pwrest_offset`` (learning
        from its reset value and across a band change); ``6p

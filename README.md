@@ -86,8 +86,8 @@ boundary, and reads return the written value.
 ## 4 Tools
 
 The flow needs Verilator 5.052 with `verilator_coverage`, slang, Yosys with
-the `read_slang` front end, eqy, SymbiYosys with Yices and the Yosys ABC
-engines, GNU make, git and Python 3.11 with SciPy and NumPy. `make synth` and
+the `read_slang` front end, eqy, SymbiYosys with Yices, Bitwuzla and the
+Yosys ABC engines, GNU make, git and Python 3.11 with SciPy and NumPy. `make synth` and
 `make pnr` also need the OpenROAD flow scripts in `$FLOW_HOME` with the ASAP7
 platform and OpenSTA, and `make gls` needs Icarus Verilog 13. `.ci/run` checks
 for the tools, installs make, git and the Python packages where they are
@@ -174,10 +174,23 @@ logic and half from datapath with a seeded `shuf`, and picks each fault from
 `dv/mutants/operators.txt`.
 
 A mutant is killed when its test fails. A survivor fails the target unless
-eqy proves it equivalent to the original file (rows in `dv/mutants/proofs.txt`)
-or it is waived in `dv/mutants/waivers.txt`, which holds at most two rows. A mutant
-that does not build, times out or whose line is gone is not a kill and also
-fails the target.
+it is proved equivalent (rows in `dv/mutants/proofs.txt`) or waived in
+`dv/mutants/waivers.txt`, which holds at most two rows. A survivor that leaves
+the next state of every register unchanged is proved by eqy against the
+original file. A survivor whose change only shows in states where it is never
+read, such as a changed or dropped reset value, is proved sequentially. Its
+line in `dv/mutants/invariants.txt` gives the unit whose ports are compared,
+the registers that may differ, the induction depth, the parameter settings
+and an invariant that relates the two copies. Both copies are flattened, and
+the mutated copy reads every register of the original except the listed ones,
+so that its next state can be compared with the original's. The reset is
+asserted in the first cycle, and registers without a reset start alike in
+both copies. SymbiYosys (smtbmc with Yices) must prove equal outputs, equal
+next state and the invariant by k-induction for each setting. A failed or
+undecided proof, a missing tool or a time-out (`MUTANT_PROOF_TIMEOUT` in the
+environment, 300 s by default) leaves the mutant a survivor. A mutant that
+does not build, times out or whose line is gone is not a kill and also fails
+the target.
 
 ### 5.4 Proofs
 
@@ -192,6 +205,7 @@ in the bound checkers, which run in every test of `make test`.
 | `dead_time_short_fault` | as above | The same with a one-cycle all-off | smtbmc, unbounded (depth 8) |
 | `dtopt_move_six_phase`, `_four_two` | `bvr_dtopt`, every input free, period boundaries at least 8 cycles apart | One edge group per decision, every optimizer write inside the running group, a back-off only on the flagging phase, a drop at the rerun limit ends its decision, and no dead time moves without a verdict | smtbmc, unbounded (depth 4) |
 | `offset_six_phase_0` to `_5`, `offset_four_two_0` to `_5` | `bvr_dpwm` | Three cycles after a phase-count change every active phase latches on round(rank x 10,240 / N) ticks, and every start from the first on-offset start stays on it | smtbmc, unbounded (depth 3) |
+| `offset_bound_six_phase_0` to `_5`, `offset_bound_four_two_0` to `_5` | `bvr_dpwm` | After a change of its rail's phase set, in any cycle and rail state, every active phase takes LS off for a start on round(rank x 10,240 / N) ticks within 971 cycles, unless an all-off, crowbar, overcurrent cut, shed or further change comes first | smtbmc with Bitwuzla, unbounded (depth 4) |
 | `apb_six_phase`, `_four_two` | `bvr_regs` | PREADY low and no access taken in reset, one register write per accepted write with a strobe, PSLVERR exactly for unmapped, misaligned and read-only accesses | smtbmc, unbounded (depth 3) |
 
 ## 6 Measured Results
@@ -377,8 +391,12 @@ gives the reason.
   clear is far from linear in the dead time (at 20 A it changes sign between
   neighbouring LH steps), so one coefficient per rail and edge type leaves a
   residual of up to 160 mW on steady-load pairs, and the limit cannot be set
-  below it. Removing the offset at its source (a phase-current sample instant
-  that walks across the period) is not built.
+  below it. Most of the offset comes from requesting the mid-pulse sample in
+  whole cycles: the reading follows the fine part of the pulse midpoint as a
+  saw-tooth of 60 to 80 mW per group. A request dithered over 32 periods
+  removes it in a replay of the plant's inductor current (under 10 mW left
+  on steady pairs), and a prototype with a 60 mW limit passed this test and
+  flagged the turnaround pair of `6p opt_load_ramp`. It is not built.
 - `6p dist_long_toggle` (`make long`) was not run on the pair test, rerun
   limit, pair variance and longer pool. Its last run, on the pooled decisions
   alone, ended 0.45% above the undisturbed baseline against 0.3%.
@@ -408,9 +426,9 @@ Other open points:
   It takes a group flagged by the hold from the `PE_STATUS` read-back. It has
   no load bands either, so it does not predict band-change drops.
 - The first start of a phase on its new offset after a phase-set change
-  (971 cycles at most) is checked in simulation by the offset checker, not
-  proved. An overcurrent cut just before a skipped late start has no directed
-  test. A phase-set change in mid-period, which the design never makes, is
+  (971 cycles at most) is proved by the `offset_bound_*` proofs and checked
+  by the offset checker in every top-level test. The proof leaves out an
+  overcurrent cut during the wait. A phase-set change in mid-period, which the design never makes, is
   off 360/N until the next boundary.
 - After an OV crowbar the low sides stay on past the output's zero crossing,
   so the output rings below 0 V. A clear deep in the ring could leave the
@@ -431,17 +449,6 @@ Other open points:
   planning estimate of 30,000 to 40,000. The largest units are the optimizer,
   the estimator, the sharing loop of the protection unit, the register block
   and the DPWM. None has been reduced yet.
-- Ten mutant rows were drawn over the new logic (`draw.sh 4` over
-  `bvr_pwrest_offs.v` and `bvr_pwrest_stat.v`, `draw.sh 4` over
-  `bvr_dtopt_ctrl.v`, `draw.sh 2` over `bvr_seq_rail.v`, with the default
-  seeds from 30 rows). Six were killed or proved. Four change or drop the
-  reset value of a register that is always written before it is read
-  (`n_one_q`, `early_q`, `slot_q`) or of the estimator multiplier's stage
-  register, which no start can reach within 13 cycles of reset. The eqy step
-  of the mutant run proves equivalence partition by partition, so it cannot
-  show a changed reset value equivalent, and the two waivers are taken by
-  mutants of the same kind. The ten rows are therefore not in the table, and
-  the table holds its first 30 rows.
 - The Verilator gate-level run uses behavioral flop models
   (`dv/tb/gls_flops.v`), because Verilator 5.052 races the ASAP7 sequential
   UDP tables. The Icarus run uses the PDK's own models.
