@@ -360,18 +360,26 @@ module bvr_opt_ref #(
   endfunction
 
   // One output sample per request, in request order
+  //
+  // The channel is matched in a loop over constant indices, because Verilator
+  // builds a queue temporary per clock for every indexed queue access, and
+  // with the call inlined in twelve places that was most of a run's time.
   function automatic void fe_emit(input int c, input int value);
     bit mid;
     mid = 1'b0;
-    if (fe_tag[c].size() > 0) mid = fe_tag[c].pop_front();
-    if (c >= BVR_FE_CH_VIN) begin
-      fe_queue[c].push_back(value);
-    end else if (mid) begin
-      mid_value[c-BVR_FE_CH_IPH].push_back(value);
-      mid_time[c-BVR_FE_CH_IPH].push_back(cycle_q);
-      if (mid_value[c-BVR_FE_CH_IPH].size() > 4) begin
-        void'(mid_value[c-BVR_FE_CH_IPH].pop_front());
-        void'(mid_time[c-BVR_FE_CH_IPH].pop_front());
+    for (int k = 0; k < Channels; k++) begin
+      if (k == c) begin
+        if (fe_tag[k].size() > 0) mid = fe_tag[k].pop_front();
+        if (k >= BVR_FE_CH_VIN) begin
+          fe_queue[k].push_back(value);
+        end else if (mid && k >= BVR_FE_CH_IPH) begin
+          mid_value[k-BVR_FE_CH_IPH].push_back(value);
+          mid_time[k-BVR_FE_CH_IPH].push_back(cycle_q);
+          if (mid_value[k-BVR_FE_CH_IPH].size() > 4) begin
+            void'(mid_value[k-BVR_FE_CH_IPH].pop_front());
+            void'(mid_time[k-BVR_FE_CH_IPH].pop_front());
+          end
+        end
       end
     end
   endfunction
