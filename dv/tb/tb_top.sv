@@ -644,6 +644,7 @@ module tb_top;
   `BVR_RACE_TESTS
   `BVR_COVER_TESTS
 `include "tests_cover_regs.svh"
+`include "tests_edge.svh"
 `endif
 
 endmodule
