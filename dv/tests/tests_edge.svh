@@ -12,7 +12,6 @@ longint edge_boundary_cycle;
 longint edge_boundary_list[$];
 int     edge_write_cnt;
 int     edge_write_period;
-longint edge_write_cycle;
 int     edge_write_lag;
 
 initial begin
@@ -35,7 +34,6 @@ always @(posedge clk) begin
   if (bvr_psel_i && bvr_penable_i && bvr_pready_o && bvr_pwrite_i) begin
     edge_write_cnt    = int'(u_dut.bvr_dpwm_cnt);
     edge_write_period = edge_period;
-    edge_write_cycle  = cycle_count;
   end
 end
 
@@ -330,32 +328,46 @@ endtask
 // -----------------------------------------------------------------------------
 // Overcurrent cut before a skipped late start
 // -----------------------------------------------------------------------------
-// Two phases regulate at 20 A and a load step drives the duty to UMAX while
-// FORCE_N adds the other four. Phase 1 moves from 5,120 to 1,707 ticks, so
-// at UMAX its first start on the new offset is delayed and the start after
-// that is late again and skipped. The cut variant answers the pre-start
-// sample of the skipped start above OC_LIMIT.
-localparam int  LATE_PHASE      = 1;
-localparam int  LATE_MV         = 800;
-localparam real LATE_BASE_A     = 20.0;
-localparam real LATE_STEP_A     = 60.0;
-localparam int  LATE_STEP_CNT   = 0;
-localparam int  LATE_WRITE_CNT  = 250;
-localparam int  LATE_FROM_N     = 2;
-localparam int  LATE_TO_N       = 6;
-localparam int  LATE_SETTLE     = 300;
-localparam longint LATE_BOUND   = 971;
-localparam int  LATE_OC_CODE    = 511;
-localparam int  LATE_AFTER      = 60;
-localparam longint LATE_LS_MIN  = 32 + 64'(BVR_RST_MIN_PULSE);
-
-localparam longint LATE_OFFSET_OLD = 5120;
-localparam longint LATE_OFFSET_NEW = 1707;
-localparam longint LATE_PERIOD     = 64'(BVR_PERIOD_TICKS);
-localparam longint LATE_TICK_CYC   = 64'(BVR_TICKS_PER_CYC);
-localparam longint LATE_NONE       = -64'sd1;
-localparam int     LATE_ERR_REQ_OLD = 58;
-localparam int     LATE_ERR_REQ_NEW = 5;
+// Two phases regulate at 10 A and FORCE_N then adds the other four, which
+// moves phase 1 from 5,120 to 1,707 ticks. The error sample before its last
+// cycle on the old offset and the one before its delayed cycle are answered
+// low, so both cycles run at UMAX, raised to 8,300 ticks. The delayed start
+// then comes after the LS-on edge of the old cycle, and the start after it
+// is late again and skipped. A 90 A load step in between takes up the
+// current of the forced cycles, which would otherwise lift the output into
+// OV. The pre-start samples of those cycles reach about 43 A, so OC_LIMIT is
+// raised to 50 A to keep natural cuts out of the case.
+//
+// The cut variant answers the pre-start sample of the skipped start above
+// OC_LIMIT. The cut finds the delayed cycle in HS_ON, so its LS-on edge moves
+// early enough for the next start to run on time at the raised duty, and the
+// rail later crowbars on OV. Only the cut, the starts around it and the
+// offset are checked there.
+localparam int     LATE_PHASE        = 1;
+localparam int     LATE_MV           = 800;
+localparam real    LATE_BASE_A       = 10.0;
+localparam real    LATE_STEP_A       = 90.0;
+localparam int     LATE_STEP_CNT     = 250;
+localparam int     LATE_UMAX         = 8300;
+localparam int     LATE_OC_LIMIT     = 500;
+localparam int     LATE_ERR_OLD      = -20;
+localparam int     LATE_ERR_NEW      = -60;
+localparam int     LATE_ERR_REQ_OLD  = 112;
+localparam int     LATE_ERR_REQ_NEW  = 58;
+localparam int     LATE_WRITE_CNT    = 250;
+localparam int     LATE_FROM_N       = 2;
+localparam int     LATE_TO_N         = 6;
+localparam int     LATE_SETTLE       = 300;
+localparam int     LATE_OC_CODE      = 511;
+localparam int     LATE_CUT_READ_CNT = 8;
+localparam int     LATE_AFTER        = 60;
+localparam longint LATE_BOUND        = 971;
+localparam longint LATE_LS_MIN       = 32 + 64'(BVR_RST_MIN_PULSE);
+localparam longint LATE_OFFSET_OLD   = 5120;
+localparam longint LATE_OFFSET_NEW   = 1707;
+localparam longint LATE_PERIOD       = 64'(BVR_PERIOD_TICKS);
+localparam longint LATE_TICK_CYC     = 64'(BVR_TICKS_PER_CYC);
+localparam longint LATE_NONE         = -64'sd1;
 
 // Edge record of phase 1, in absolute ticks, and its converter traffic
 localparam int LATE_Q_START  = 0;
@@ -499,51 +511,27 @@ task automatic run_late_start(bit cut, string name);
   bit          delayed;
   bit          late_again;
   bit          skip_expected;
-  real         base_amps;
-  real         step_amps;
-  int          step_cnt;
-  int          from_n;
-  int          umax;
-  int          oc_limit;
-  int          umin;
-  int          err_old;
-  int          err_new;
   logic [31:0] data;
-  logic [31:0] clamp;
-
-  if (!$value$plusargs("LATE_BASE=%f", base_amps)) base_amps = LATE_BASE_A;
-  if (!$value$plusargs("LATE_STEP=%f", step_amps)) step_amps = LATE_STEP_A;
-  if (!$value$plusargs("LATE_STEP_CNT=%d", step_cnt)) step_cnt = LATE_STEP_CNT;
-  if (!$value$plusargs("LATE_FROM=%d", from_n)) from_n = LATE_FROM_N;
-  if (!$value$plusargs("LATE_UMAX=%d", umax)) umax = 0;
-  if (!$value$plusargs("LATE_OC=%d", oc_limit)) oc_limit = 0;
-  if (!$value$plusargs("LATE_UMIN=%d", umin)) umin = 0;
-  if (!$value$plusargs("LATE_ERR_OLD=%d", err_old)) err_old = 0;
-  if (!$value$plusargs("LATE_ERR_NEW=%d", err_new)) err_new = 0;
 
   reset_dut(8);
   wait_cycles(8);
   apb_write(BVR_REG_IRQ_ENABLE, 32'h1F);
-  set_load(0, base_amps);
+  set_load(0, LATE_BASE_A);
   start_rail(0, LATE_MV);
   edge_measure_lag();
-  if (umax != 0) begin
-    apb_read(BVR_REG_COMP_CLAMP, data);
-    data[29:16] = 14'(umax);
-    apb_write(BVR_REG_COMP_CLAMP, data);
-  end
-  if (oc_limit != 0) begin
-    apb_read(BVR_REG_PROT_OC, data);
-    data[9:0] = 10'(oc_limit);
-    apb_write(BVR_REG_PROT_OC, data);
-  end
+  apb_read(BVR_REG_COMP_CLAMP, data);
+  data[29:16] = 14'(LATE_UMAX);
+  apb_write(BVR_REG_COMP_CLAMP, data);
+  apb_read(BVR_REG_PROT_OC, data);
+  data[9:0] = 10'(LATE_OC_LIMIT);
+  apb_write(BVR_REG_PROT_OC, data);
 
   // Two phases, and the boundary at which a SHED write changes the set
   write_period = edge_period + 2;
-  late_write_shed(write_period, LATE_WRITE_CNT, from_n, name);
+  late_write_shed(write_period, LATE_WRITE_CNT, LATE_FROM_N, name);
   limit = cycle_count + 4 * BVR_PERIOD_CYCLES;
-  while (int'(u_dut.bvr_seq_nactive[2:0]) != from_n) begin
-    if (cycle_count > limit) tb_fail($sformatf("%s: FORCE_N of %0d not taken", name, from_n));
+  while (int'(u_dut.bvr_seq_nactive[2:0]) != LATE_FROM_N) begin
+    if (cycle_count > limit) tb_fail($sformatf("%s: FORCE_N of %0d not taken", name, LATE_FROM_N));
     @(negedge clk);
   end
   lag = edge_period_now() - write_period;
@@ -554,7 +542,7 @@ task automatic run_late_start(bit cut, string name);
   check_no_fault(0, name);
   apb_read(BVR_REG_OC_CNT, cuts_before);
 
-  // Load step a period ahead of the add, recorded from the period before
+  // Forced samples, load step and add, recorded from the period before
   change_period = edge_period + 3;
   edge_wait_at(change_period - 2, 1, name);
   late_starts.delete();
@@ -565,38 +553,32 @@ task automatic run_late_start(bit cut, string name);
   late_vld.delete();
   late_set_change = LATE_NONE;
   late_rec        = 1'b1;
+  vout_window_clear();
   fork
     begin
-      if (step_cnt < 0) edge_wait_at(change_period - 2, step_cnt + BVR_PERIOD_CYCLES, name);
-      else edge_wait_at(change_period - 1, step_cnt, name);
-      set_load(0, step_amps);
-    end
-    begin
-      if (err_old != 0) begin
-        edge_wait_at(change_period - 1, LATE_ERR_REQ_OLD - 1, name);
-        u_err_adc.force_code(0, err_old, 2);
-      end
-    end
-    begin
-      if (err_new != 0) begin
-        edge_wait_at(change_period, LATE_ERR_REQ_NEW - 1, name);
-        u_err_adc.force_code(0, err_new, 2);
-      end
+      edge_wait_at(change_period - 1, LATE_ERR_REQ_OLD - 1, name);
+      u_err_adc.force_code(0, LATE_ERR_OLD, 1);
+      edge_wait_at(change_period - 1, LATE_STEP_CNT, name);
+      set_load(0, LATE_STEP_A);
+      edge_wait_at(change_period, LATE_ERR_REQ_NEW - 1, name);
+      u_err_adc.force_code(0, LATE_ERR_NEW, 1);
     end
     late_write_shed(change_period - lag, LATE_WRITE_CNT, LATE_TO_N, name);
-    if (umin != 0) begin
-      apb_read(BVR_REG_COMP_CLAMP, clamp);
-      data       = clamp;
-      data[13:0] = 14'(umin);
-      edge_write_at(change_period - 1, LATE_WRITE_CNT - 40, BVR_REG_COMP_CLAMP, data, name);
-      edge_write_at(change_period, LATE_WRITE_CNT - 40, BVR_REG_COMP_CLAMP, clamp, name);
-    end
   join
 
   // Pre-start sample of the start after the delayed one
   if (cut) begin
+    edge_wait_at(change_period + 1, LATE_CUT_READ_CNT, name);
+    apb_read(BVR_REG_OC_CNT, cuts_before);
     edge_wait_at(change_period + 1, int'(LATE_OFFSET_NEW >> 5) - int'(BVR_RST_IPH_LEAD) - 1, name);
     u_iph_adc.force_code(LATE_PHASE, LATE_OC_CODE, 1);
+    edge_wait_at(change_period + 1, int'(LATE_OFFSET_NEW >> 5) + LATE_CUT_READ_CNT, name);
+    apb_read(BVR_REG_OC_CNT, cuts_after);
+    $display("RESULT %s: %0d overcurrent cuts counted around the forced sample", name,
+             int'(cuts_after[15:0]) - int'(cuts_before[15:0]));
+    tb_check(int'(cuts_after[15:0]) - int'(cuts_before[15:0]) == 1,
+             $sformatf("%s: %0d cuts counted around the forced sample", name,
+                       int'(cuts_after[15:0]) - int'(cuts_before[15:0])));
   end
   edge_wait_at(change_period + 4, 1, name);
   late_rec = 1'b0;
@@ -720,15 +702,21 @@ task automatic run_late_start(bit cut, string name);
                        (on_offset >>> 5) - late_set_change));
   end
 
-  // Cuts counted, and the rail carries on
+  // No cut, and the rail carries on
   wait_periods(LATE_AFTER);
-  apb_read(BVR_REG_OC_CNT, cuts_after);
-  $display("RESULT %s: %0d overcurrent cuts, output %.4f to %.4f V", name,
-           int'(cuts_after[15:0]) - int'(cuts_before[15:0]), vout_low[0], vout_high[0]);
-  tb_check(int'(cuts_after[15:0]) - int'(cuts_before[15:0]) == (cut ? 1 : 0),
-           $sformatf("%s: %0d overcurrent cuts, expected %0d", name,
-                     int'(cuts_after[15:0]) - int'(cuts_before[15:0]), cut ? 1 : 0));
-  check_no_fault(0, name);
+  if (cut) begin
+    apb_read(BVR_REG_FAULT0, data);
+    $display("RESULT %s: output %.4f to %.4f V, FAULT0 0x%02h, state %0d %0d periods later", name,
+             vout_low[0], vout_high[0], data, rail_state(0), LATE_AFTER);
+  end else begin
+    apb_read(BVR_REG_OC_CNT, cuts_after);
+    $display("RESULT %s: %0d overcurrent cuts, output %.4f to %.4f V", name,
+             int'(cuts_after[15:0]) - int'(cuts_before[15:0]), vout_low[0], vout_high[0]);
+    tb_check(cuts_after[15:0] == cuts_before[15:0],
+             $sformatf("%s: %0d overcurrent cuts", name,
+                       int'(cuts_after[15:0]) - int'(cuts_before[15:0])));
+    check_no_fault(0, name);
+  end
 endtask
 
 task automatic test_late_start_ref();
