@@ -324,26 +324,39 @@ the rerun limit and the longer pool added about 19,000 and 21,000 cells.
 | `bvr_vrc_6p` | 91,355 | 11,206 | 12,424 um2 | +965.6 ps | 0 ps |
 | `bvr_vrc_4p2` | 104,190 | 12,754 | 14,162 um2 | +911.6 ps | 0 ps |
 
-Both builds are above 40,000 cells, so `make pnr` lays the design out unit by
-unit. The table below gives each unit's synthesis and, where the layout has
-finished, its routed figures (`make pnr`, slack in ps, worst of WC setup and
-of WC and BC hold). The unit syntheses were made on the same RTL as the
-whole-build figures above, and whole-build synthesis removes about 6,500
-further cells across unit boundaries.
+The whole-build figures above were measured before the register block's
+FLOOR write saturation was shared by the six phases, which removes about 200
+cells in each build. `python3 syn/breakdown.py 6p` (or `4p2`) gives the
+breakdown by unit below. It runs Yosys on the present RTL with the flow's
+synthesis steps and the ASAP7 slow-corner liberty but keeps the hierarchy, so
+nothing is shared or removed across unit boundaries and its totals (about
+106,000 and 122,000 cells) sit above those of `make synth`. It takes 10 to 25
+minutes per build and is not part of CI.
 
-| Unit | Build | Synthesis cells / flops | Routed cells | Area | Setup WC | Hold | DRC | Verdict |
-|---|---|---|---|---|---|---|---|---|
-| `bvr_frontend` | 6p | 5,945 / 872 | 7,190 | 935 um2 | +271.4 | +21.2 | 0 | pass |
-| `bvr_frontend` | 4p2 | 6,649 / 967 | 8,097 | 1,050 um2 | +257.6 | +20.0 | 0 | pass |
-| `bvr_dpwm` | 6p | 11,331 / 1,713 | 12,428 | 1,772 um2 | +41.4 | +22.2 | 0 | pass |
-| `bvr_protect` | 6p | 11,834 / 1,017 | 12,692 | 1,609 um2 | +432.2 | +30.5 | 0 | pass |
-| `bvr_dpwm` | 4p2 | 10,803 / 1,669 | not laid out | | | | | |
-| `bvr_protect` | 4p2 | 11,794 / 1,042 | not laid out | | | | | |
-| `bvr_comp` | 6p, 4p2 | 6,472 / 489, 8,068 / 761 | not laid out | | | | | |
-| `bvr_seq` | 6p, 4p2 | 4,373 / 303, 7,968 / 538 | not laid out | | | | | |
-| `bvr_pwrest` | 6p, 4p2 | 10,855 / 1,244, 11,772 / 1,371 | not laid out | | | | | |
-| `bvr_dtopt` | 6p, 4p2 | 18,185 / 1,700, 19,666 / 1,859 | not laid out | | | | | |
-| `bvr_regs` | 6p, 4p2 | 10,040 / 1,968, 12,417 / 2,506 | not laid out | | | | | |
+| Unit | 6p cells / flops | 4p2 cells / flops | Largest parts |
+|---|---|---|---|
+| `bvr_pwrest` | 28,899 / 2,918 | 33,010 / 3,189 | statistics with two multipliers 15,641 / 1,713 |
+| `bvr_dtopt` | 21,309 / 1,750 | 22,671 / 1,918 | 12 edge units 10,620 / 624, decision control 7,082 / 665 (6p) |
+| `bvr_dpwm` | 13,532 / 1,803 | 12,706 / 1,767 | six phase units, about 2,000 cells each |
+| `bvr_regs` | 12,586 / 2,088 | 15,829 / 2,627 | configuration store 7,451 / 1,518 (6p) |
+| `bvr_protect` | 11,858 / 1,017 | 12,844 / 1,081 | current-sharing loop 10,134 cells per rail |
+| `bvr_frontend` | 6,601 / 889 | 7,870 / 987 | |
+| `bvr_comp` | 6,416 / 493 | 8,516 / 761 | |
+| `bvr_seq` | 4,797 / 302 | 8,322 / 557 | |
+| `bvr_sync`, reset synchronizer | 56 / 28 | 60 / 30 | |
+
+The register block's flops are its configuration bits, a read-back and a live
+copy each, because between a write and the next period boundary a unit must
+keep the old value while a read returns the new one. The counters of the
+optimizer and the estimator are no wider than their limits. About one
+inverter sits beside every flop, because the ASAP7 flop with asynchronous
+reset has only an inverted output, and buffers add about 7,000 cells.
+
+Both builds are above 40,000 cells, so `make pnr` lays the design out unit by
+unit. The table below gives each unit's routed figures where its layout has
+finished (slack in ps, worst of WC setup and of WC and BC hold).
+
+LAYOUT_TABLE
 
 ### 6.5 Gate-level checks
 
