@@ -353,6 +353,17 @@ that follows.
        ``4p2 ov_soft_start_b`` (a real overvoltage in soft start is still
        crowbarred), ``unit-seqopt seq_ov_ramp``
 
+   * - DR-43
+     - An OV fault cleared at the bottom of the crowbar ring leaves the
+       output at -0.93 V (six-phase) or -1.11 V (rail B). Every error sample
+       reads full scale at a code of 0, the start condition never holds, and
+       the rail stays off with no fault and no status showing why.
+     - High
+     - Open. Candidates: end the crowbar at the output's zero crossing, or
+       allow a start from a full-scale sample at a code of 0.
+     - ``6p ov_ring_deep_clear``, ``4p2 ov_ring_deep_clear_b`` (both fail,
+       listed as known failures)
+
 3. Second Review
 ================
 

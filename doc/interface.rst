@@ -552,8 +552,10 @@ because a loaded output falls while the rail is off (60 A takes 40 mV from
 1.5 mF in 1 us), and a zero read before the first pulse says nothing about the
 output once the phases start. A change of ``TARGET`` in soft start restarts the
 wait. In REGULATE the code follows later changes of ``TARGET`` at the same
-slew. Disabling a rail returns it to OFF, and its phases stop at their next
-starts.
+slew. A written ``TARGET`` goes live at a period boundary (section 12), and the
+sequencer acts on it at the following boundary, so the code takes its first
+step 321 cycles after the value went live. Disabling a rail returns it to OFF,
+and its phases stop at their next starts.
 
 8.2 Set point while stopped
 ---------------------------
@@ -637,7 +639,9 @@ filtered as ``acc += IRAIL - (acc >>> 4)`` sets it. One phase is added when the
 filtered current exceeds ``N * ADD_THR``, and one phase is shed after it has
 stayed below ``(N - 1) * SHED_THR`` for ``DWELL`` periods. All phases are added
 at once when the error leaves ``+-ERR_BAND``. With ``AUTO`` clear and
-``FORCE_N`` zero, all phases switch.
+``FORCE_N`` zero, all phases switch. A written ``FORCE_N`` is used from the
+boundary after the one at which it went live, so ``N`` changes 321 cycles
+after the value went live.
 
 9. Dead-Time Store
 ==================

@@ -441,14 +441,26 @@ Other open points:
 - The first start of a phase on its new offset after a phase-set change
   (971 cycles at most) is proved by the `offset_bound_*` proofs and checked
   by the offset checker in every top-level test. The proof leaves out an
-  overcurrent cut during the wait. A phase-set change in mid-period, which the design never makes, is
+  overcurrent cut during the wait. `6p late_start_ref` and
+  `oc_cut_late_start` make a delayed and a skipped late start and a cut in
+  the high-side pulse of the delayed cycle. The overcurrent skip that shares
+  the skipped cycle is not reached, because the current sample before a
+  start always answers in the high-side pulse with the present lead (24
+  cycles) and converter latency (16 cycles at most). A phase-set change in mid-period, which the design never makes, is
   off 360/N until the next boundary.
-- After an OV crowbar the low sides stay on past the output's zero crossing,
-  so the output rings below 0 V. A clear deep in the ring could leave the
-  output near -0.9 V, where the error reads full scale at a code of 0 and the
-  start is blocked. This case was not run. The new four- and two-phase banks
-  reach 117 and 122 of the 127-code window in the generator's model of a
-  restart from -150 mV.
+- `6p ov_ring_deep_clear` and `4p2 ov_ring_deep_clear_b` fail, and the
+  rail cannot restart in that case. After an OV crowbar the low sides stay on
+  past the output's zero crossing, so the output rings below 0 V. An OV fault
+  cleared at the bottom of the ring leaves the output at -0.93 V (six-phase,
+  crowbar from 1.0 V) or -1.11 V (rail B, crowbar from 1.2 V). Every error
+  sample then reads full scale at a code of 0, so the start condition of the
+  Interface Specification, section 8.2, never holds, and the plant's constant
+  0.1 A load keeps the output below -0.3 V. The rail stays off with no fault
+  and no status that shows why. Ending the crowbar at the output's zero
+  crossing, or allowing a start from a full-scale sample at a code of 0,
+  would remove it. Neither is built. The four- and two-phase banks reach 117
+  and 122 of the 127-code window in the generator's model of a restart from
+  -150 mV.
 - Started into 60 A from a charged 0.8 V output, the output still falls to
   0.668 V in soft start, which runs at one eighth of the error gain.
 - The frozen-converter check keeps its averaged duty movement and holds for
@@ -466,7 +478,9 @@ Other open points:
   (`dv/tb/gls_flops.v`), because Verilator 5.052 races the ASAP7 sequential
   UDP tables. The Icarus run uses the PDK's own models.
 - The 4+2 load steps and latency run with the testbench coefficient banks.
-- Race tests cover the 4+2 build for the front-end registers only.
+- The 4+2 race tests cover the front-end registers and rail B's `VSET`,
+  `SHED` and commit (`4p2 race_vset_b`, `race_shed_b`, `race_commit_b`), not
+  rail A's.
 - CI on 2 cores was not measured. The builds and runs of the last `make test`
   add up to 15,890 s (measured while synthesis and other simulations shared
   the machine), so `make ci` with `JOBS=2` would take about two hours, over
