@@ -640,8 +640,7 @@ filtered current exceeds ``N * ADD_THR``, and one phase is shed after it has
 stayed below ``(N - 1) * SHED_THR`` for ``DWELL`` periods. All phases are added
 at once when the error leaves ``+-ERR_BAND``. With ``AUTO`` clear and
 ``FORCE_N`` zero, all phases switch. A written ``FORCE_N`` is used from the
-boundary after the one at which it went live, so ``N`` changes 321 cycles
-after the value went live.
+boundary after the one at which it went live.
 
 9. Dead-Time Store
 ==================
