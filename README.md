@@ -312,12 +312,12 @@ peaks at 267 mV (six-phase), 253 mV (four-phase) and 272 mV (two-phase), 126,
 
 The figures below were measured by `make synth` at the slow corner (WC) on
 ASAP7 against a 3.125 ns clock, with an ideal clock and no wire parasitics,
-on the present RTL. Reset recovery and removal are not timed before
-placement, because the synchronized reset net is unbuffered until then. The
-flow flattens each build, so its report gives no breakdown by unit. The unit
-table below is from the unit syntheses of `make pnr` on the earlier RTL, whose
-whole builds had 72,483 and 82,855 cells. The pair test, the pair variance,
-the rerun limit and the longer pool added about 19,000 and 21,000 cells.
+on the present RTL less the register block change named below. Reset
+recovery and removal are not timed before placement, because the synchronized
+reset net is unbuffered until then. The flow flattens each build, so its
+report gives no breakdown by unit. An earlier RTL had 72,483 and 82,855
+cells, and the pair test, the pair variance, the rerun limit and the longer
+pool added about 19,000 and 21,000.
 
 | Build | Cells | Flops | Area | Worst setup slack | Total negative slack |
 |---|---|---|---|---|---|
@@ -353,15 +353,24 @@ inverter sits beside every flop, because the ASAP7 flop with asynchronous
 reset has only an inverted output, and buffers add about 7,000 cells.
 
 Both builds are above 40,000 cells, so `make pnr` lays the design out unit by
-unit. The table below gives each unit's routed figures where its layout has
-finished (slack in ps, worst of WC setup and of WC and BC hold).
+unit. The table below gives the routed figures of the layouts that `make pnr`
+has finished on the present RTL (slack in ps).
 
-LAYOUT_TABLE
+| Unit | Build | Routed cells | Flops | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed nets | Verdict |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `bvr_seq` | 6p | 4,875 | 302 | 591 um2 | +42.3 | +342.2 | +13.3 | +30.3 | 0 | 5,312 of 5,312 | pass |
+| `bvr_seq` | 4p2 | 8,633 | 536 | 1,063 um2 | +33.5 | +329.9 | +18.4 | +32.2 | 0 | 9,411 of 9,411 | pass |
+
+The other 14 layouts have no figures on the present RTL. Four of them
+(`bvr_frontend` in both builds, `bvr_dpwm` and `bvr_protect` six-phase) passed
+on an earlier RTL and are not counted. The two `bvr_comp` layouts were still
+running when these figures were taken.
 
 ### 6.5 Gate-level checks
 
 The figures below were measured by `make gls` on the netlists of `make synth`
-above, so on the present RTL.
+above, so on the present RTL less the register block's shared FLOOR
+saturation.
 
 | Build | Reset from X in Icarus | `gls_regulate` in Verilator |
 |---|---|---|
@@ -370,14 +379,12 @@ above, so on the present RTL.
 
 ### 6.6 Coverage, proofs and mutants
 
-The figures below come from one run of `.ci/run` on this 8-core machine from
-a clean clone with an empty HOME, while synthesis and other simulations
-shared the machine. It passed `lint` (8 s) and `elab` (10 s), and `make test`
-ran 263 tests in 2,475 s: 260 passed and the three listed known failures
-failed. The run was then stopped, because the mutant table still held ten
-rows that were held back afterwards (section 7). `make mutants` (166 s),
-`make coverage` and `make formal` (36 s) were run by hand on the
-final tree, whose RTL, tests and models are those of that run.
+The figures below come from one run of `.ci/run` from a clean clone with an
+empty HOME, pinned to four cores of this 8-core machine (so `JOBS` was 4)
+while long simulations ran on two others. It passed in 3,694 s: `lint` 9 s,
+`elab` 12 s, `make test` 3,043 s (270 tests, 265 passed and the five listed
+known failures failed), `make mutants` 489 s, then `make coverage` and
+`make formal` (131 s). The builds and runs of `make test` add up to 11,285 s.
 
 | Check | Figure | Target |
 |---|---|---|
@@ -386,8 +393,10 @@ final tree, whose RTL, tests and models are those of that run.
 | Lowest unit, lines and branches | pwrest 99.8% and 98.9% | 90% in every unit |
 | Cover points of the verification plan | 106 of 106 hit | every point |
 | Exclusions | none | each with its reason |
-| Proofs | 19 of 19 pass, all unbounded by induction | none undecided |
-| Mutants | 27 killed, 1 proved equivalent by eqy, 2 waived, 0 gone | 30 rows, at most 2 waived |
+| Proofs | 31 of 31 pass, all unbounded by induction | none undecided |
+| Mutants | 32 killed, 8 proved equivalent (1 by eqy, 7 by k-induction), 0 waived, 0 gone | 40 rows, at most 2 waived |
+
+CI_TWO_CORES
 
 ## 7 Known Issues
 
@@ -465,15 +474,18 @@ Other open points:
   0.668 V in soft start, which runs at one eighth of the error gain.
 - The frozen-converter check keeps its averaged duty movement and holds for
   12 samples, because the plain form false-trips on the reset banks.
-- Layouts: `make pnr` has laid out 4 of 16 unit layouts (section 6.4), all on
-  the RTL of the previous release of this README. The DPWM now has the skipped
-  late start, and the estimator, optimizer, register block and sequencer have
-  changed, so those layouts must be rerun. Two DPWM layouts started on the old
-  RTL were stopped in detailed routing.
+- Layouts: `make pnr` has laid out 2 of the 16 unit layouts on the present
+  RTL (`bvr_seq` in both builds, section 6.4). The other 14 have not finished
+  on it. Each layout took one to three hours here with two cores while other
+  work shared the machine.
 - The cell count of `make synth` (91,355 and 104,190) is far above the
-  planning estimate of 30,000 to 40,000. The largest units are the optimizer,
-  the estimator, the sharing loop of the protection unit, the register block
-  and the DPWM. None has been reduced yet.
+  planning estimate of 30,000 to 40,000. Section 6.4 gives the breakdown by
+  unit. The register block's flops are configuration bits that need their
+  read-back and live copies, and the counters are no wider than their
+  limits. Sharing the FLOOR write saturation saved about 200 cells per build.
+  Merging the estimator's staging copies (about 80 flops) and sharing its
+  two variance shifters (about 250 cells) depend on the order of its steps,
+  and were not made because no equivalence proof could show them.
 - The Verilator gate-level run uses behavioral flop models
   (`dv/tb/gls_flops.v`), because Verilator 5.052 races the ASAP7 sequential
   UDP tables. The Icarus run uses the PDK's own models.
