@@ -430,10 +430,13 @@ gives the reason.
 
 Other open points:
 
-- `make long` was not run on the present design, so the 1.5 s targets, the
-  seven disturbance runs, the four off-window-rate runs of the pair variance,
-  `4p2 opt_conv_two` and the `TRIM_SETTLED` seed have no figure on it. The
-  figures of section 6.1 from `make long` are from an earlier design.
+- `make long` has no result on the present design, so the 1.5 s targets,
+  the seven disturbance runs, the four off-window-rate runs of the pair
+  variance, `4p2 opt_conv_two` and the `TRIM_SETTLED` seed have no figure on
+  it. The two 1.5 s runs were started on this RTL less the register block's
+  shared FLOOR saturation and had not finished after two hours of CPU time
+  each, against about 100 minutes on a quiet machine before. The figures of
+  section 6.1 from `make long` are from an earlier design.
 - `6p dist_long_combined` failed a check of its disturbance watch, which saw
   a group result 264 periods after the group began. The watch placed a group
   at its first B move, which comes 792 periods in when B is withheld at W1's
@@ -493,11 +496,18 @@ Other open points:
 - The 4+2 race tests cover the front-end registers and rail B's `VSET`,
   `SHED` and commit (`4p2 race_vset_b`, `race_shed_b`, `race_commit_b`), not
   rail A's.
-- CI on 2 cores was not measured. The builds and runs of the last `make test`
-  add up to 15,890 s (measured while synthesis and other simulations shared
-  the machine), so `make ci` with `JOBS=2` would take about two hours, over
-  the 90-minute aim. Two convergence seeds moved to `make long`; the
-  coverage-instrumented convergence and 4+2 optimizer runs are the rest of
-  the cost.
+- CI misses both time aims. `.ci/run` pinned to two cores (`JOBS=2`),
+  started on this tree before the seven tests of `dv/tests/list_edge.txt`
+  and their two known failures were added, had passed `lint` and `elab` and
+  finished 116 of the 263 tests of `make test` after 90 minutes. On four
+  cores the whole run took 3,694 s (section 6.6), and the summed 11,285 s
+  of `make test` with its longest path (the six-phase build and
+  `6p opt_conv_20a`, about 1,780 s) puts eight cores near 30 minutes for
+  `make test` alone. Eight cores were not measured on this tree. The four
+  runs over 1,000 s (`6p opt_conv_20a`, `opt_conv_60a`, `4p2
+  opt_rail_b_off`, `opt_rail_b_fault`) take 4,970 s. Making the reference
+  model's sample queue free of per-clock temporaries cut the summed time
+  from 15,890 s.
 - Release 1.0 is not declared. The layouts, `make long` on the present
-  design and the failures above stand in its way.
+  design, the blocked restart after a deep-ring clear and the other failures
+  above stand in its way.
