@@ -360,11 +360,12 @@ has finished on the present RTL (slack in ps).
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `bvr_seq` | 6p | 4,875 | 302 | 591 um2 | +42.3 | +342.2 | +13.3 | +30.3 | 0 | 5,312 of 5,312 | pass |
 | `bvr_seq` | 4p2 | 8,633 | 536 | 1,063 um2 | +33.5 | +329.9 | +18.4 | +32.2 | 0 | 9,411 of 9,411 | pass |
+| `bvr_comp` | 6p | 6,913 | 489 | 860 um2 | +550.5 | +859.4 | +10.6 | +30.0 | 0 | 7,317 of 7,317 | pass |
 
-The other 14 layouts have no figures on the present RTL. Four of them
+The other 13 layouts have no figures on the present RTL. Four of them
 (`bvr_frontend` in both builds, `bvr_dpwm` and `bvr_protect` six-phase) passed
-on an earlier RTL and are not counted. The two `bvr_comp` layouts were still
-running when these figures were taken.
+on an earlier RTL and are not counted. The 4+2 `bvr_comp` layout was
+still running when these figures were taken.
 
 ### 6.5 Gate-level checks
 
@@ -477,9 +478,9 @@ Other open points:
   0.668 V in soft start, which runs at one eighth of the error gain.
 - The frozen-converter check keeps its averaged duty movement and holds for
   12 samples, because the plain form false-trips on the reset banks.
-- Layouts: `make pnr` has laid out 2 of the 16 unit layouts on the present
-  RTL (`bvr_seq` in both builds, section 6.4). The other 14 have not finished
-  on it. Each layout took one to three hours here with two cores while other
+- Layouts: `make pnr` has laid out 3 of the 16 unit layouts on the present
+  RTL (`bvr_seq` in both builds and `bvr_comp` six-phase, section 6.4). The
+  other 13 have not finished on it. Each layout took one to three hours here with two cores while other
   work shared the machine.
 - The cell count of `make synth` (91,355 and 104,190) is far above the
   planning estimate of 30,000 to 40,000. Section 6.4 gives the breakdown by
