@@ -252,18 +252,18 @@ of every edge over 10 to 205 ticks. The excess is therefore a model figure.
 A rail reports converged once both common-mode groups have converged, and
 per-phase trim then runs as tracking.
 
-The runs of `make long` below were made once, outside CI, on an earlier
-design with the pooled decisions but without the pair test, the pair
-variance, the rerun limit, the longer pool, the held-B flag and the skipped
-late start. None was rerun on the present design, and the 1.5 s runs were not
-run on the pooled decisions.
+The runs of `make long` below were made once, outside CI. `4p2 opt_conv_two`
+ran on the present design. The others ran on an earlier design with the
+pooled decisions but without the pair test, the pair variance, the rerun
+limit, the longer pool, the held-B flag and the skipped late start, and were
+not rerun. The 1.5 s runs were not run on the pooled decisions.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
 | Converged power against an undisturbed run at 20 A, each disturbance alone | worse by under 0.3% | outliers -0.00%, stuck input ADC -0.03%, 150 mV ripple +0.15%, ripple locked to the group length -0.01%, load ramp -0.06%, load toggle +0.45% | `6p dist_long_outliers`, `_stuck_iin`, `_ripple`, `_ripple_locked`, `_ramp`, `_toggle` |
 | Same with outliers, stuck ADC, toggle and ripple combined | worse by under 0.3% | -0.07% | `6p dist_long_combined` |
 | Dead time below its floor, decision on a flagged group, in the seven runs above | never | never | `6p dist_long_*` |
-| Both rails optimized (A at 20 A, B at 10 A), input power over the 20 ms after both converged | within 0.2% | rail A converged at 110.6 ms (33 decisions), rail B at 160.5 ms (44), 0.153%, 0 flagged groups | `4p2 opt_conv_two` |
+| Both rails optimized (A at 20 A, B at 10 A), input power over the 20 ms after both converged, present design | within 0.2% | rail A converged at 127.2 ms (31 decisions), rail B at 179.7 ms (42 in all), 0.133%, 0 flagged groups, 0 model mismatches | `4p2 opt_conv_two` |
 
 ### 6.2 4+2 build
 
@@ -431,13 +431,14 @@ gives the reason.
 
 Other open points:
 
-- `make long` has no result on the present design, so the 1.5 s targets,
-  the seven disturbance runs, the four off-window-rate runs of the pair
-  variance, `4p2 opt_conv_two` and the `TRIM_SETTLED` seed have no figure on
-  it. The two 1.5 s runs were started on this RTL less the register block's
-  shared FLOOR saturation and had not finished after two hours of CPU time
-  each, against about 100 minutes on a quiet machine before. The figures of
-  section 6.1 from `make long` are from an earlier design.
+- `make long` was run on the present design for `4p2 opt_conv_two` only
+  (section 6.1), so the 1.5 s targets, the seven disturbance runs, the four
+  off-window-rate runs of the pair variance and the `TRIM_SETTLED` seed have
+  no figure on it. The two 1.5 s runs were started on this RTL less the
+  register block's shared FLOOR saturation and had not finished after two
+  hours of CPU time each, against about 100 minutes on a quiet machine
+  before. `6p dist_long_toggle` had not finished either. The other figures
+  of section 6.1 from `make long` are from an earlier design.
 - `6p dist_long_combined` failed a check of its disturbance watch, which saw
   a group result 264 periods after the group began. The watch placed a group
   at its first B move, which comes 792 periods in when B is withheld at W1's
