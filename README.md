@@ -397,7 +397,10 @@ known failures failed), `make mutants` 489 s, then `make coverage` and
 | Proofs | 31 of 31 pass, all unbounded by induction | none undecided |
 | Mutants | 32 killed, 8 proved equivalent (1 by eqy, 7 by k-induction), 0 waived, 0 gone | 40 rows, at most 2 waived |
 
-CI_TWO_CORES
+A second `.ci/run` pinned to two cores (`JOBS=2`), on this tree before the
+seven tests of `dv/tests/list_edge.txt` were added, had passed `lint` and
+`elab` and finished 116 of 263 tests of `make test` when it was stopped at
+90 minutes, so CI on two cores misses its 90-minute aim (section 7).
 
 ## 7 Known Issues
 
