@@ -18,9 +18,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 // PPROT is accepted for APB4 compliance and ignored, as the interface specifies.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bvr_regs.v" -match "*'bvr_pprot_i'*"
 
-// Observation nets of the top level are read only by the bound checkers and
-// the reference model.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bvr_top.v" -match "*'bvr_dpwm_start'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bvr_top.v" -match "*'bvr_dpwm_latch'*"
+// These top-level nets have no reader in the RTL. They are kept for the bound
+// checkers, the compensator reference model and the tests.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bvr_top.v" -match "*'bvr_comp_duty_vld'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bvr_top.v" -match "*'bvr_dpwm_cnt'*"
