@@ -89,17 +89,72 @@ def read_tests(root, lists, problems):
     return tests
 
 
+# Known failures
+# The entries of one test are kept in file order, and the first names the
+# reason of its TEST line. A '*' in a reason stands for any one number.
+NUMBER = r"[-+]?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
+NEVER_KNOWN = re.compile(r"(watchdog|assertion|unknown test)\b")
+
+
+def reason_pattern(reason):
+    parts = " ".join(reason.split()).split("*")
+    return re.compile(NUMBER.join(re.escape(part) for part in parts))
+
+
+def matches(text, pattern):
+    return pattern.fullmatch(" ".join(text.split())) is not None
+
+
 def read_known(root, path, problems):
     known = {}
     full = os.path.join(root, path)
     if not os.path.exists(full):
+        problems.append(f"{path}: no such known-failure file")
         return known
-    for number, fields in read_lines(full):
-        if len(fields) < 3:
-            problems.append(f"{path}:{number}: expected '<build> <test> <reason>'")
-            continue
-        known[(fields[0], fields[1])] = " ".join(fields[2:])
+    with open(full) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            fields = text.split(None, 2)
+            where = f"{path}:{number}"
+            if len(fields) < 3:
+                problems.append(f"{where}: expected '<build> <test> <reason>'")
+                continue
+            reason = " ".join(fields[2].split())
+            if NEVER_KNOWN.match(reason):
+                problems.append(f"{where}: '{reason}' cannot be a known failure")
+                continue
+            known.setdefault((fields[0], fields[1]), []).append(reason_pattern(reason))
     return known
+
+
+# A listed test matches its entry when it ends of itself with its TEST line
+# reporting the first reason, every CHECK FAILED line carries one of the
+# entry's reasons, and no assertion or simulator error is printed. The answer
+# is whether it matched, with the first failure or else what differed.
+def judge_known(text, name, status, reasons):
+    if status < 0:
+        return False, f"killed by signal {-status}"
+    if status != 0:
+        return False, f"exit status {status}"
+    error = ERROR_PATTERN.search(text)
+    if error:
+        line = text[text.rfind("\n", 0, error.start()) + 1:].split("\n", 1)[0]
+        return False, f"error message '{line.strip()}'"
+    verdicts = re.findall(rf"^TEST {re.escape(name)} (PASSED|FAILED: .*?)\s*$", text, re.M)
+    if len(verdicts) != 1:
+        return False, f"{len(verdicts)} TEST {name} lines"
+    if not verdicts[0].startswith("FAILED: "):
+        return False, "the TEST line reports a pass"
+    first = verdicts[0][len("FAILED: "):]
+    checks = re.findall(r"^\[\d+\] CHECK FAILED: (.*?)\s*$", text, re.M)
+    for line in [first] + checks[:1]:
+        if not matches(line, reasons[0]):
+            return False, f"first failure '{line}'"
+    for line in checks:
+        if not any(matches(line, reason) for reason in reasons):
+            return False, f"further failure '{line}'"
+    return True, first
 
 
 # -----------------------------------------------------------------------------
@@ -293,7 +348,7 @@ def build_one(root, out, build, jobs, reuse, coverage=False):
 # -----------------------------------------------------------------------------
 # A run is stopped early only when --stop-on-fail has seen another test fail,
 # and it is then reported as STOPPED, never as a pass.
-def run_one(root, out, binary, key, plusargs, timeout, stop, coverage=None):
+def run_one(root, out, binary, key, plusargs, timeout, stop, coverage=None, reasons=None):
     build, name, seed = key
     log = os.path.join(out, f"{build}-{name}-{seed}.log")
     command = [binary, f"+TEST={name}", f"+SEED={seed}",
@@ -316,13 +371,18 @@ def run_one(root, out, binary, key, plusargs, timeout, stop, coverage=None):
                 process.kill()
                 process.wait()
                 verdict = "STOPPED" if stop.is_set() else "TIMEOUT"
-                return verdict, time.monotonic() - start
+                return verdict, time.monotonic() - start, None
     with open(log, errors="replace") as handle:
         text = handle.read()
     passed = (status == 0
               and re.search(rf"^TEST {re.escape(name)} PASSED\s*$", text, re.M)
               and not ERROR_PATTERN.search(text))
-    return ("PASS" if passed else "FAIL"), time.monotonic() - start
+    if passed:
+        return "PASS", time.monotonic() - start, None
+    if reasons is None:
+        return "FAIL", time.monotonic() - start, None
+    matched, detail = judge_known(text, name, status, reasons)
+    return ("KNOWN" if matched else "FAIL"), time.monotonic() - start, detail
 
 
 # -----------------------------------------------------------------------------
@@ -333,7 +393,7 @@ def run_one(root, out, binary, key, plusargs, timeout, stop, coverage=None):
 # a run takes one slot. Verilator and make always get build_jobs, even when
 # fewer slots are free. The machine is then briefly oversubscribed, which
 # costs less than a build crawling on one slot for minutes.
-def schedule(root, out, tests, builds, durations, args):
+def schedule(root, out, tests, known, builds, durations, args):
     def seconds(key, unknown):
         return durations.get(key, unknown)
 
@@ -367,6 +427,7 @@ def schedule(root, out, tests, builds, durations, args):
     binaries = {}
     build_errors = {}
     results = {}
+    details = {}
     measured = {}
 
     # A runner error is reported as a failed build or test, and never leaves
@@ -381,12 +442,12 @@ def schedule(root, out, tests, builds, durations, args):
                 else:
                     key = item[1]
                     outcome = run_one(root, out, binaries[key[0]], key, tests[key],
-                                      args.timeout, stop, args.coverage)
+                                      args.timeout, stop, args.coverage, known.get(key[:2]))
             except Exception as error:
                 name = item[1] if item[0] == "build" else " ".join(item[1])
                 print(f"error: {name}: {error}", flush=True)
                 outcome = ((None, f"runner error: {error}") if item[0] == "build"
-                           else ("FAIL", time.monotonic() - began))
+                           else ("FAIL", time.monotonic() - began, None))
             done.put((item, slots, outcome, time.monotonic() - began))
         threading.Thread(target=work, daemon=True).start()
 
@@ -438,15 +499,17 @@ def schedule(root, out, tests, builds, durations, args):
             continue
 
         key = item[1]
-        verdict, elapsed = outcome
+        verdict, elapsed, detail = outcome
         results[key] = verdict
-        if verdict in ("PASS", "FAIL"):
+        if detail:
+            details[key] = detail
+        if verdict in ("PASS", "FAIL", "KNOWN"):
             measured[key] = elapsed
         print(f"{verdict:<7} {' '.join(key)} ({elapsed:.1f} s)", flush=True)
         if args.stop_on_fail and verdict == "FAIL":
             stop.set()
 
-    return results, build_errors, measured
+    return results, details, build_errors, measured
 
 
 # -----------------------------------------------------------------------------
@@ -533,8 +596,8 @@ def main():
 
     # Build and run
     durations = read_durations(os.path.join(root, args.durations))
-    results, build_errors, measured = schedule(root, out, tests, builds,
-                                               durations, args)
+    results, details, build_errors, measured = schedule(root, out, tests, known, builds,
+                                                           durations, args)
     if args.results:
         with open(args.results, "w") as handle:
             for key, verdict in sorted(results.items()):
@@ -545,28 +608,33 @@ def main():
         write_durations(args.record, recorded)
 
     # Summary
+    # A listed test that passes fails the run, so that its entry is removed and
+    # the pass is kept from then on.
     passed = failed = stopped = known_failed = known_passed = 0
     for key, verdict in sorted(results.items()):
         listed = known.get(key[:2])
         if verdict == "STOPPED":
             stopped += 1
-        elif listed is not None and verdict != "NOBUILD":
-            if verdict == "PASS":
-                known_passed += 1
-                print(f"known failure now passes: {' '.join(key)}")
-            else:
-                known_failed += 1
-                print(f"known failure: {' '.join(key)}: {listed}")
+        elif verdict == "KNOWN":
+            known_failed += 1
+            print(f"known failure: {' '.join(key)}: {details[key]}")
+        elif verdict == "PASS" and listed:
+            known_passed += 1
+            print(f"known failure now passes, remove its entry from {args.known}: "
+                  f"{' '.join(key)}")
         elif verdict == "PASS":
             passed += 1
         else:
             failed += 1
+            if listed:
+                print(f"known failure not matched: {' '.join(key)}: "
+                      f"{details.get(key, verdict)}")
     for problem in problems:
         print(f"error: {problem}")
     print(f"{known_failed} known failures, {known_passed} listed as known but passed")
     print(f"{passed} passed, {failed} failed"
           + (f", {stopped} stopped after a failure" if stopped else ""))
-    return 1 if failed or stopped or build_errors or problems else 0
+    return 1 if failed or stopped or known_passed or build_errors or problems else 0
 
 
 if __name__ == "__main__":

@@ -56,8 +56,9 @@ def percent(hit, total):
 # Data checks
 # -----------------------------------------------------------------------------
 # The data must come from one make test run of the present sources, with one
-# file for every test that passed and every listed test accounted for.
-def collect_data(root, data_dir, results_path, known_path, problems):
+# file for every test that passed and every listed test accounted for. A
+# matched known failure (KNOWN) adds its data if it wrote any.
+def collect_data(root, data_dir, results_path, problems):
     stamp = os.path.join(data_dir, "sources.txt")
     if not os.path.isfile(stamp):
         raise Failure(f"no coverage data in {data_dir}, run make test first")
@@ -79,7 +80,6 @@ def collect_data(root, data_dir, results_path, known_path, problems):
     lists = sorted(glob.glob("dv/tests/list*.txt", root_dir=root))
     lists += sorted(glob.glob("dv/unit/*/list.txt", root_dir=root))
     listed = run_tests.read_tests(root, lists, problems)
-    known = run_tests.read_known(root, known_path, problems)
 
     verdicts = {}
     with open(results_path) as handle:
@@ -96,7 +96,7 @@ def collect_data(root, data_dir, results_path, known_path, problems):
         verdict = verdicts.get(key)
         if verdict is None:
             problems.append(f"{' '.join(key)} is listed but has no result")
-        elif verdict == "PASS" or key[:2] in known:
+        elif verdict in ("PASS", "KNOWN"):
             if os.path.isfile(name):
                 files.append(name)
             elif verdict == "PASS":
@@ -237,7 +237,6 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--data", default="build/test/coverage")
     parser.add_argument("--results", default="build/test/results.txt")
-    parser.add_argument("--known", default="dv/tests/known_failures.txt")
     parser.add_argument("--out", default="build/coverage")
     args = parser.parse_args()
 
@@ -250,7 +249,7 @@ def main():
     # Data and merge
     try:
         data_files = collect_data(root, os.path.abspath(args.data), os.path.abspath(args.results),
-                                  args.known, problems)
+                                  problems)
     except Failure as error:
         print(f"coverage: FAIL, {error}")
         return 1

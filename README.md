@@ -139,9 +139,22 @@ written to `build/test/<build>-<test>-<seed>.log`.
 
 A test passes when it exits cleanly within the time limit and its log holds
 `TEST <name> PASSED` and no `%Error`, `%Fatal` or assertion message. The run
-ends with the line `N passed, N failed` and fails when a build or an unlisted
-test fails. A test named in `dv/tests/known_failures.txt` (`<build> <test>
-<reason>`) is reported on its own line and does not fail the run.
+ends with the line `N passed, N failed` and fails when a build or a test
+fails. An entry of `dv/tests/known_failures.txt` (`<build> <test> <reason>`)
+names the expected first failure of a test, which is the reason of its
+`TEST <name> FAILED: <reason>` line. Further entries of the same test name the
+`CHECK FAILED` lines that may follow the first one. A listed test is a known
+failure, reported on its own line and recorded as `KNOWN` in the results, only
+when it exits cleanly within the time limit, its first failure is the expected
+one, every later failure line is named in its entries and its log holds no
+`%Error`, `%Fatal` or assertion message. Any other outcome of a listed test
+fails the run, and a reason of `watchdog`, `assertion` or `unknown test`
+cannot be listed. A listed test that passes also fails the run and is reported
+on its own line, so that its entries are removed. Reasons compare exactly,
+except that runs of white space compare equal and a `*` in an entry stands for
+any one number. A figure that may change with a seed or a model change is
+therefore written as `*`, and every other figure, a rail or phase number
+included, must match. `make long` reads the same file.
 
 The convergence tests of `dv/tests/list_opt.txt` run at the production
 window (W = 256 periods, G = 8) until `OPT_STATUS` reports convergence, hold
