@@ -370,8 +370,12 @@ module bvr_pwrest #(
   // ---------------------------------------------------------------------------
   // The reject count is checked only from the cycle after the window start,
   // because the front end shows the old window's count in the start cycle.
+  // An abort leaves its window current, flag included, up to the next
+  // boundary, so an event in the abort cycle or after it still sets the hold.
+  // No window is current from reset to the first boundary.
   reg  flag_q;
   reg  rej_en_q;
+  reg  current_q;
   wire events;
   wire rej_over;
   wire close_flag;
@@ -382,13 +386,17 @@ module bvr_pwrest #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flag_q   <= 1'b0;
-      rej_en_q <= 1'b0;
+      flag_q    <= 1'b0;
+      rej_en_q  <= 1'b0;
+      current_q <= 1'b0;
     end else begin
       rej_en_q <= (seq_d == SEQ_MON) || (seq_d == SEQ_ACC);
-      if (seq_d == SEQ_IDLE) flag_q <= 1'b0;
-      else if (open) flag_q <= events;
-      else flag_q <= flag_q | events | rej_over;
+      if (open) begin
+        current_q <= 1'b1;
+        flag_q    <= events;
+      end else if (current_q) begin
+        flag_q <= flag_q | events | rej_over;
+      end
     end
   end
 
@@ -529,12 +537,13 @@ module bvr_pwrest #(
       reg_start_q  <= {RAILS{1'b0}};
       reg_lost_q   <= 1'b0;
     end else begin
-      // Stage valids
-      c1_vld_q <= close & ~abort;
-      c2_vld_q <= c1_vld_q & ~abort;
+      // Stage valids. Reports go on through an abort, because a flagged
+      // report is all that sets the hold for a window flagged by its load test.
+      c1_vld_q <= close;
+      c2_vld_q <= c1_vld_q;
 
       // Stage 3: report the window
-      done_q   <= c2_vld_q & ~abort;
+      done_q   <= c2_vld_q;
       if (c2_vld_q) done_flag_q <= c2_flag_q | (c2_cmp_q & (|over));
       if (group_begin) group_flag_q <= b_held;
       else group_flag_q <= group_flag_q | b_held |

@@ -30,6 +30,7 @@ PERIOD_CYCLES = 320
 SAMPLE_SPACING = 160
 EVENT_CYCLE = 100
 COMMAND_CYCLE = 150
+VERDICT_LATENCY = 72
 
 RAIL_OFF = 0
 RAIL_SOFT_START = 1
@@ -50,13 +51,16 @@ EV_VSET = 9
 TYPE_LH = 0
 TYPE_HL = 1
 
-# Command field: low two bits the command, bit 2 the order, bit 3 the first mark
+# Command field: low two bits the command, bit 2 the order, bit 3 the first
+# mark. Bit 4 moves the command from cycle 150 to the cycle in bits 5 and up.
 CMD_NONE = 0
 CMD_START = 1
 CMD_ABORT = 2
 CMD_VAR_LOAD = 3
 CMD_ORDER = 4
 CMD_FIRST = 8
+CMD_TIMED = 16
+CMD_CYCLE_SHIFT = 5
 
 VERDICT_NONE = 0
 VERDICT_B = 1
@@ -98,6 +102,10 @@ def sign_of(value):
 
 def start_cmd(order=0, first=True):
     return CMD_START | (CMD_ORDER if order else 0) | (CMD_FIRST if first else 0)
+
+
+def timed_cmd(cmd, cycle):
+    return cmd | CMD_TIMED | (cycle << CMD_CYCLE_SHIFT)
 
 
 # -----------------------------------------------------------------------------
@@ -333,6 +341,7 @@ def simulate(case):
         soft_before = seq != IDLE and any(states[r] == RAIL_SOFT_START for r in range(rails))
         standing = hold
         report = None
+        ended = False
         begin = pend and lead == 0
         if pend and not begin:
             lead -= 1
@@ -389,6 +398,7 @@ def simulate(case):
                     out.append(f"W {p} {int(closed)}")
                     results.append(result(p))
                     busy = False
+                    ended = True
                 else:
                     win += 1
                     seq = ACC if case.settle == 0 else SETTLE
@@ -453,7 +463,14 @@ def simulate(case):
             hold = True
 
         # Commands
+        # Events and commands of one period act alike in either order, except
+        # an abort ahead of the group result, which the model does not cover.
         cmd = record["cmd"] & 3
+        if record["cmd"] & CMD_TIMED:
+            cycle = record["cmd"] >> CMD_CYCLE_SHIFT
+            assert 0 < cycle < PERIOD_CYCLES, "command cycle outside the period"
+            assert not (cmd == CMD_ABORT and ended and cycle <= VERDICT_LATENCY), \
+                "abort ahead of the group result"
         if cmd == CMD_START and not busy:
             pend = busy = True
             order = 1 if record["cmd"] & CMD_ORDER else 0
@@ -466,8 +483,10 @@ def simulate(case):
             else:
                 groups = min(groups + 1, POOL_MAX)
         elif cmd == CMD_ABORT and busy:
+            # The aborted window stays current, flag included, up to the next
+            # boundary, which starts a monitor window.
             pend = busy = False
-            seq, count, flag, prev_ok = IDLE, 0, False, False
+            seq, count, prev_ok = IDLE, 0, False
         elif cmd == CMD_VAR_LOAD:
             var = var_d = None
     return out, results
@@ -840,6 +859,49 @@ def case_abort():
     return case
 
 
+def case_abort_hold():
+    """Hold across an abort. An event in the abort cycle, or between the
+    abort and the next boundary, flags the aborted window, and a window
+    report in flight at the abort is still made. Either way the order-1
+    group started after the abort finds the hold standing at its first
+    boundary and is flagged with four clean windows. A plain abort, with no
+    event, leaves no hold."""
+    case = Case("pwrest_abort_hold", win_blk=0, settle=2, var_shift=1, var_init=4096)
+    # Abort point, abort cycle, event at cycle 100, and the load step of W2
+    scenarios = [
+        ((1, 10), COMMAND_CYCLE, EV_NONE, 0, 0),
+        ((1, 10), EVENT_CYCLE, EV_BAND, 2, 0),
+        ((2, 5), EVENT_CYCLE - 40, EV_SHOOT, 3, 0),
+        ((2, -case.settle), 1, EV_NONE, 0, 6),
+        ((2, -case.settle), 2, EV_NONE, 0, 6),
+    ]
+    rng = random.Random(23)
+
+    def group(order, stop=None, cycle=COMMAND_CYCLE, ev=EV_NONE, arg=0, step=0):
+        lead_in = case.lfsr.draw(case.win + case.settle)
+        span = 1 + lead_in + case.body_periods
+        if stop is not None:
+            span = window_period(case, *stop) + lead_in + 1
+        for q in range(span):
+            t = q - 1 - lead_in
+            cmd, event = CMD_NONE, (EV_NONE, 0)
+            if q == 0:
+                cmd = start_cmd(order, True)
+            elif stop is not None and q == span - 1:
+                cmd, event = timed_cmd(CMD_ABORT, cycle), (ev, arg)
+            load = 300 + (step if t >= 0 and window_of(case, t) == 1 else 0)
+            case.period(vin=(3000, 3000), iin=(1200, 1201), irail=(load, 100),
+                        vcyc=rng.randrange(0, SAMPLE_SPACING), ev=event[0], arg=event[1],
+                        cmd=cmd)
+
+    case.period(count=40)
+    for stop, cycle, ev, arg, step in scenarios:
+        group(0, stop, cycle, ev, arg, step)
+        group(1)
+        case.period(count=40)
+    return case
+
+
 def case_long():
     case = Case("pwrest_long", win_blk=31, settle=0, var_shift=4, k=0x30,
                 var_init=0xFFFFFFFF, load_delta=0)
@@ -1047,7 +1109,7 @@ def case_vset():
 
 CASES = [case_const, case_ramp, case_quad, case_noise, case_step, case_mirror, case_pool,
          case_lock, case_lead, case_flags, case_contrast, case_rails, case_abort, case_long,
-         case_pair, case_offset, case_vard, case_look, case_vset]
+         case_pair, case_offset, case_vard, case_look, case_vset, case_abort_hold]
 
 
 # -----------------------------------------------------------------------------
@@ -1131,6 +1193,12 @@ def check_case(case, results, expected):
         assert flags == ["1", "1", "1", "0", "1", "1", "1", "1", "0", "1"], f"vset: flags {flags}"
         for g in (2, 4, 6):
             assert windows[g] == ["0"] * 4, f"vset: group {g} flagged by a window"
+    if case.name == "pwrest_abort_hold":
+        flags = [v[3] for v in verdicts]
+        reports = [line.split()[2] for line in expected if line.startswith("W ")]
+        assert flags == ["0", "1", "1", "1", "1"], f"abort hold: flags {flags}"
+        assert all(w == ["0"] * 4 for w in windows), "abort hold: a group flagged by a window"
+        assert reports.count("1") == 2, "abort hold: reports in flight not flagged"
 
 
 def main():

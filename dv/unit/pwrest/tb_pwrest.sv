@@ -36,6 +36,8 @@ module tb_pwrest;
   localparam int CMD_VAR_LOAD = 3;
   localparam int CMD_ORDER = 4;
   localparam int CMD_FIRST = 8;
+  localparam int CMD_TIMED = 16;
+  localparam int CMD_CYCLE_SHIFT = 5;
 
   typedef struct {
     int count;
@@ -524,6 +526,8 @@ module tb_pwrest;
   // ---------------------------------------------------------------------------
   task automatic drive_period(period_t rec);
     int rejects = 0;
+    int command_cycle = COMMAND_CYCLE;
+    if ((rec.cmd & CMD_TIMED) != 0) command_cycle = rec.cmd >> CMD_CYCLE_SHIFT;
     for (int cyc = 0; cyc < PERIOD_CYCLES; cyc++) begin
       @(negedge clk);
       period       = (cyc == 0);
@@ -581,7 +585,7 @@ module tb_pwrest;
         rejects--;
       end
 
-      if (cyc == COMMAND_CYCLE) begin
+      if (cyc == command_cycle) begin
         start        = ((rec.cmd & 3) == CMD_START);
         order        = (rec.cmd & CMD_ORDER) != 0;
         first        = (rec.cmd & CMD_FIRST) != 0;
