@@ -122,7 +122,7 @@ Error, per rail        One per slot of the rail's full phase count at
                        40, 200 (rail B) in the 4+2 build.
 Phase current,         ``cnt = (C - IPH_LEAD) mod 320`` for a phase that is
 pre-start              switching, with no all-off or crowbar in the cycle
-                       before
+                       before, and not at its first start after OFF
 Phase current,         The cycle that holds tick ``t0 + DT_LH + floor(D/2)``
 mid-pulse              of the actual start, dropped when the pulse was cut
                        earlier. A mid-pulse request that meets a pre-start
@@ -146,8 +146,11 @@ switching frequency.
 ================================
 
 One counter runs from 0 to 319. The cycle in which it reads 0 is the period
-boundary. Every configuration change, dead-time change, phase-count change and
-load-band change takes effect at a period boundary.
+boundary. The counter reads 0 in the cycle before ``PREADY`` first goes high
+after reset. A request or gate edge given at a count appears on its port in
+the cycle in which the counter reads that count. Every configuration change,
+dead-time change, phase-count change and load-band change takes effect at a
+period boundary.
 
 The active phases of a rail are ranked in index order, and the phase of rank
 ``r`` out of ``N`` active phases starts its cycle at the offset
@@ -229,10 +232,12 @@ Cycle-by-cycle overcurrent  In DEAD_LH the phase returns to LS_ON once
                             HS_ON the high side turns off at once and LS on
                             follows one DT_HL later. In LS_ON after the
                             cycle's LS-on edge, or in the cycle of the start
-                            decision, the next cycle of the phase is skipped
-                            (LS stays on through it, no start pulse).
+                            decision (the cycle before the LS-off edge), the
+                            next cycle of the phase is skipped (LS stays on
+                            through it, no start pulse).
 All-off (rail fault)        Both gates of every phase of the rail go low at
-                            the next clock edge and stay low. All-off wins
+                            the clock edge after the one at which its cause
+                            latches in ``FAULTr``, and stay low. All-off wins
                             over the crowbar.
 OV crowbar (rail fault)     HS_ON ends through DEAD_HL into LS_ON, DEAD_LH
                             returns to LS_ON as on an overcurrent cut, and LS
@@ -265,7 +270,9 @@ acts as 1), and a stale sample neither breaks nor extends a run. A rejected or
 stale sample is replaced by the channel's last good output, and the channel
 delivers one output sample for every request. With the median enabled, the
 output is the median of the last three accepted codes, and the newest code
-passes unfiltered until two earlier codes have been accepted.
+passes unfiltered until two earlier codes have been accepted. A sample is
+checked with the settings live in the cycle after its port valid, so a sample
+whose valid comes in a boundary cycle sees the settings that go live there.
 
 A full-scale error code is valid data and is rejected only by the range
 registers. The stuck check is enabled by default on the phase-current and
@@ -342,7 +349,8 @@ error and ``u[n]`` the output in ticks with 8 fractional bits (24-bit signed),
 
 with 16-bit signed coefficients, full-precision products and sum, an
 arithmetic right shift that rounds toward minus infinity, and a clamp to
-``[UMIN * 256, UMAX * 256]`` that tests the lower bound first. The clamped value
+``[UMIN * 256, UMAX * 256]`` that tests the lower bound first, with ``UMIN`` and
+``UMAX`` as live in the cycle before the duty is held. The clamped value
 enters the history, which is the anti-windup. The rail's duty command is
 ``u[n] >> 8``. The error is output minus set point, so a positive error reduces
 the duty. Software must keep ``UMIN <= UMAX``.
@@ -367,13 +375,15 @@ at least 24 cycles apart.
 
 Each rail has one live bank (six coefficients and ``SHIFT``). Software writes
 the shadow bank and sets the rail's bit in ``COMMIT``. At the next period
-boundary the commit is armed, and the live bank is copied from the shadow bank
-in the cycle the rail's next duty command is first held, which starts the next
+boundary the commit is armed (a commit completing in a boundary cycle is armed
+at the following one), and the live bank is copied from the shadow bank in the
+cycle the rail's next duty command is first held, which starts the next
 partial-sum computation. One update therefore never mixes two banks. While the
 rail is not running, an armed commit is copied at once. The ``COMMIT`` bit reads
-1 until the copy has happened. Shadow writes made while a commit is pending are
-copied if they land before the copy, so software should wait for the bit to
-clear before writing the bank again.
+1 through the cycle after the copy, and a commit completing in that cycle is
+ignored. Shadow writes made while a commit is pending are copied if they land
+before the copy, so software should wait for the bit to clear before writing
+the bank again.
 
 A commit that arms while the rail is stopped is therefore live before the rail
 starts again, and the preset of section 6.4 is formed with the new ``SHIFT``.
@@ -460,7 +470,9 @@ of the rail's switching phases, in 100 mA, updated 3 cycles after each period
 boundary. The sum is taken in the boundary cycle. It holds the phases whose
 ``bvr_seq_phase_on`` is high in that cycle and, for each, the latest mid-pulse
 sample whose port valid came at least 3 cycles before it, so a sample that
-arrives in the last two cycles of a period counts from the next boundary.
+arrives in the last two cycles of a period counts from the next boundary. The
+sharing loop of a boundary runs over the same phases and samples as ``IRAIL`` of
+that boundary, and a phase with no mid-pulse sample since reset counts as 0.
 
 7.2 Faults
 ----------
@@ -533,29 +545,35 @@ inside the error window.
 ---------------
 
 Each rail has the states OFF, SOFT_START, REGULATE and FAULT. A rail is enabled
-when its pin and its ``CTRL.RAIL_EN`` bit are both high. Enabling an idle rail
-starts soft start, in which the set-point code moves by 1 mV every ``SLEW``
-periods towards ``TARGET`` with all of the rail's phases switching (``SLEW`` = 0
-acts as 1). Soft start begins at the output voltage (section 8.2), so an output
-charged above the target is brought down to it at the same slew. After a fault
-has been cleared the rail stays in OFF for 16 periods before it may restart,
-because an OV crowbar leaves the output filter ringing with large inductor
-currents, and with every gate off the body diodes end that within a few
+when its pin and its ``CTRL.RAIL_EN`` bit are both high. The pin passes a
+two-flop synchronizer, so a change of the pin is seen 2 cycles later. Enabling
+an idle rail starts soft start, in which the set-point code moves by 1 mV every
+``SLEW`` periods towards ``TARGET`` with all of the rail's phases switching
+(``SLEW`` = 0 acts as 1). Soft start begins at the output voltage (section 8.2),
+so an output charged above the target is brought down to it at the same slew.
+After a fault has been cleared the rail stays in OFF for 16 periods before it
+may restart, because an OV crowbar leaves the output filter ringing with large
+inductor currents, and with every gate off the body diodes end that within a few
 periods. Soft start runs at reduced error gain (section 5.2), and the step to
 full gain kicks the derivative term by the error at that moment. The rail
 therefore waits at the target for a small error. Only error samples that arrive
 after a period boundary closing a whole period in which the code was at the
-target and the rail's phases were switching are counted. The rail enters
-REGULATE on the first of them that reads -1, 0 or +1, or 255 periods after that
-boundary if none does. A sample taken before switching began never counts,
-because a loaded output falls while the rail is off (60 A takes 40 mV from
-1.5 mF in 1 us), and a zero read before the first pulse says nothing about the
-output once the phases start. A change of ``TARGET`` in soft start restarts the
-wait. In REGULATE the code follows later changes of ``TARGET`` at the same
-slew. A written ``TARGET`` goes live at a period boundary (section 12), and the
-sequencer acts on it at the following boundary, so the code takes its first
-step 321 cycles after the value went live. Disabling a rail returns it to OFF,
-and its phases stop at their next starts.
+target and the rail's phases were switching are counted. That whole period is
+the one that begins at the boundary at which the code steps to ``TARGET``, or at
+the first boundary of SOFT_START when the code starts there. A sample counts
+when it reaches the sequencer (2 cycles after its port valid) after that
+period's closing boundary cycle. The rail enters REGULATE on the first counted
+sample that reads -1, 0 or +1, or 255 periods after that boundary if none does.
+A sample taken before switching began never counts, because a loaded output
+falls while the rail is off (60 A takes 40 mV from 1.5 mF in 1 us), and a zero
+read before the first pulse says nothing about the output once the phases start.
+A change of ``TARGET`` in soft start restarts the wait at the boundary at which
+it goes live. In REGULATE the code follows later changes of ``TARGET`` at the
+same slew. A written ``TARGET`` goes live at a period boundary (section 12), and
+the sequencer acts on it at the following boundary, so the code takes its first
+step ``320 x SLEW + 1`` cycles after the value went live, and later steps
+``SLEW`` periods apart. Disabling a rail returns it to OFF, and its phases stop
+at their next starts.
 
 8.2 Set point while stopped
 ---------------------------
@@ -574,13 +592,17 @@ A rail in OFF moves to SOFT_START only when all of the following hold:
 - the rail is enabled and the 16-period hold after a fault has passed;
 - an error sample has been taken while stopped since reset, and the latest one
   was below full scale;
-- an error sample has been taken while stopped and enabled, so that the code
+- an error sample has been taken while stopped and enabled since the latest
+  enable, with the rail enabled (after the pin synchronizer) in the cycle the
+  sample reaches the sequencer, 2 cycles after its port valid, so that the code
   and the falling flag of section 8.3 are fresh;
 - an input-voltage sample has been taken since reset;
 - the code, the input-voltage reciprocal, the falling flag and ``DT_LH``
   (section 8.3) have held their values for at least 5 cycles, the current one
   included.
 
+The input-voltage reciprocal changes 5 cycles after the later of the two
+conversions of its input V and I request ends (its port valid or stale cycle).
 The error converter must answer, and the set-point DAC settle, before the next
 error request, so that every sample reflects the code set by the one before.
 
@@ -596,8 +618,9 @@ below bit 0), the table entry is
 
 ``D = min((5 * code * R_i) >> (6 + L), 16383)``
 
-with ``D = 16383`` for ``v = 0``. ``D`` approximates ``code * 5120 / v``, the
-duty of a lossless buck in ticks, within 0.4 % plus 2 ticks.
+with ``D = 16383`` for ``v = 0`` and a nonzero code. ``D`` approximates
+``code * 5120 / v``, the duty of a lossless buck in ticks, within 0.4 % plus
+2 ticks.
 
 The dead time before the high-side pulse adds to the time the switch node is
 high only when the inductor current is negative as the low side turns off,
@@ -605,7 +628,8 @@ because only then does the high-side body diode pull the node up through
 DEAD_LH. That holds at light load, where the ripple reaches below zero. At heavy
 load the valley current is positive and the node follows the gate. The preset
 is therefore chosen as listed below, with ``DT_LH`` the live value of the
-rail's first phase (phase 0, or phase 4 for rail B).
+rail's first phase (phase 0, or phase 4 for rail B) in the cycle that decides
+the start (the last cycle of OFF).
 
 =============================================  ===========================
 Output while the rail was stopped              Preset
@@ -634,34 +658,39 @@ takes the preset as described in section 6.4.
 
 The active count ``N`` changes only at period boundaries. It is 0 in OFF and
 FAULT and ``N_full`` in SOFT_START. In REGULATE a nonzero ``FORCE_N`` forces it
-(clamped to ``[1, N_full]``). Otherwise, with ``AUTO`` set, the rail current
-filtered as ``acc += IRAIL - (acc >>> 4)`` sets it. One phase is added when the
-filtered current exceeds ``N * ADD_THR``, and one phase is shed after it has
-stayed below ``(N - 1) * SHED_THR`` for ``DWELL`` periods. All phases are added
-at once when the error leaves ``+-ERR_BAND``. With ``AUTO`` clear and
-``FORCE_N`` zero, all phases switch. A written ``FORCE_N`` is used from the
-boundary after the one at which it went live.
+(clamped to ``[1, N_full]``) from the first boundary in REGULATE. Otherwise,
+with ``AUTO`` set, the filtered rail current ``acc >>> 4`` sets it, where
+``acc += IRAIL - (acc >>> 4)`` at every ``IRAIL`` update. The filter runs from
+reset in every rail state. One phase is added when the filtered current
+exceeds ``N * ADD_THR``, and one phase is shed after it has stayed below
+``(N - 1) * SHED_THR`` for ``DWELL`` periods. All phases are added at once when
+the error leaves ``+-ERR_BAND``. With ``AUTO`` clear and ``FORCE_N`` zero, all
+phases switch. A written ``FORCE_N`` is used from the boundary after the one
+at which it went live.
 
 9. Dead-Time Store
 ==================
 
 The store holds the 12 live dead times and the 12 floor registers. Every value
-it hands the DPWM is clamped to ``[max(floor, hard floor), 205]``. Floors
-saturate at 205 whether written or raised. Hardware only raises floors, and
-software can lower them. Live values and floors change only at period
-boundaries.
+it hands the DPWM is clamped to ``[max(floor, hard floor), 205]``. The floor in
+use saturates at 205 whether written or raised, and ``FLOOR`` reads back the
+written value (saturated at 205), not a raised one. Hardware only raises
+floors, and software can lower them. Live values and floors change only at
+period boundaries. The stored live value is clamped to its floor at every
+boundary, so a floor later lowered does not bring back an older value.
 
-Each rail has four load bands selected by its rail current with thresholds
-``THR1 < THR2 < THR3`` and hysteresis ``HYST``. The band moves up past ``THRk``
-when the current exceeds ``THRk + HYST`` and down when it falls below
-``THRk - HYST``, so one large step can cross several bands at once. On a band
-change every edge of the rail loads its learned optimum for the new band when
-one is valid, and otherwise the table entry of the band and edge type, clamped
-to its floors. A dead-time write from software (``DT_CMD``) loads that phase's
-two edges at the next period boundary, whether or not ``OPT_EN`` is set. The
-optimizer takes A from the live values when it starts a decision, so after
-``DT_CMD`` has been written with the optimizer disabled, its first decision
-starts from the written values and not from 205 ticks.
+Each rail has four load bands, selected at each boundary by ``IRAIL`` as it
+stands in that boundary cycle, with thresholds ``THR1 < THR2 < THR3`` and
+hysteresis ``HYST``. The band moves up past ``THRk`` when the current exceeds
+``THRk + HYST`` and down when it falls below ``THRk - HYST``, so one large step
+can cross several bands at once. On a band change every edge of the rail loads
+its learned optimum for the new band when one is valid, and otherwise the table
+entry of the band and edge type, clamped to its floors. A dead-time write from
+software (``DT_CMD``) loads that phase's two edges at the next period boundary,
+whether or not ``OPT_EN`` is set. The optimizer takes A from the live values
+when it starts a decision, so after ``DT_CMD`` has been written with the
+optimizer disabled, its first decision starts from the written values and not
+from 205 ticks.
 
 A qualified shoot-through event on phase ``i`` is charged to the cycle of that
 phase that produced it. This is the last cycle whose ``bvr_dpwm_start`` came in
@@ -713,6 +742,11 @@ event (``bvr_prot_shoot``) in the cycle of that start is still ignored, and one
 in the following cycle acts. A latch in the boundary cycle
 itself sees the old values and does not end the hold. Reset clears every hold.
 
+An event acts in the same way whatever the state of its phase's rail. It is
+counted, raises the interrupt, flags the estimator window, drops a running
+decision and backs off its edges with a floor raise. Only the rail fault
+SHOOT is ignored in OFF and FAULT (section 7.2).
+
 Where events meet at one period boundary on one edge, they are applied in the
 order optimizer move, band load, software ``DT_CMD`` write, software ``FLOOR``
 write, shoot-through back-off and floor raise. A load is clamped to the floor
@@ -733,7 +767,9 @@ preceded by ``SETTLE`` periods that are not accumulated. Every window holds
 walk across one phase slot over 32 periods, so the remaining ripple averages
 out over every window. While no group runs, the estimator runs back-to-back
 monitor windows of ``W`` periods with the same window flags, so the optimizer
-can see a clean window pass.
+can see a clean window pass. The first monitor window starts at the first
+boundary after reset, and a monitor window closes at the first boundary at
+which it has run ``W`` periods, with ``W`` as live there.
 
 The optimizer starts a group with a one-cycle pulse (``bvr_opt_group_start``)
 that carries the group's order (``bvr_opt_group_order``), a mark for the
@@ -864,24 +900,30 @@ no test.
 
 A window is flagged by any of the events below inside its settle or
 accumulated periods, or by its reject or load test. A rail that stays OFF or in
-FAULT for the whole window adds no flag. A window's span runs from the
-boundary cycle that starts its settle up to, and not including, the boundary
-cycle that ends it, and a monitor window's from its start boundary.
+FAULT for the whole window adds no flag through its error, state, phase count,
+band or set point. A window's span runs from the boundary cycle that starts its
+settle up to, and not including, the boundary cycle that ends it, and a
+monitor window's from its start boundary.
 
 =========================  ===================================================
 Source                     Condition
 =========================  ===================================================
 Error band                 Error sample of a rail in REGULATE with
-                           ``|error| > ERR_BAND``
+                           ``|error| > ERR_BAND``, counted in the cycle it
+                           reaches the compensator (2 cycles after its port
+                           valid)
 Rail state                 Any state change, or any rail in SOFT_START
 Phase count, load band     Any change
 Set point                  A cycle in which a rail is in REGULATE and its
                            set-point code (``bvr_vset_code_o``) differs from
                            the code of the cycle before
-Shoot-through, DT_CMD and  Any event (``bvr_prot_shoot``) or write
-FLOOR writes
+Shoot-through and writes   Any event (``bvr_prot_shoot``), or a ``DT_CMD`` or
+                           ``FLOOR`` write. A write flags the window in the
+                           boundary cycle that loads it, after that
+                           boundary's B or A.
 Rejects                    Input V and I rejects of the window's accumulated
-                           periods above ``REJ_LIMIT``
+                           periods above ``REJ_LIMIT``, from the reject that
+                           takes the count above it
 Load                       Window rail-current sum differs from the previous
                            window's by more than ``LOAD_DELTA x W``, on any
                            rail
@@ -985,8 +1027,9 @@ An abort (``bvr_opt_group_abort``) acts while the estimator is busy, in the
 lead-in, the windows or the 72 cycles after W4. It ends the group with no
 result and no change to the values of section 10.3 or to the offset
 coefficients, and the estimator starts a new monitor window at the next
-boundary. A group held pending stays pending, and the start that follows a
-drop is marked first, which clears it.
+boundary. Until then the aborted window, with its flag, stays the current
+window. A group held pending stays pending, and the start that follows a drop
+is marked first, which clears it.
 
 10.6 Reading offset
 -------------------
@@ -1109,7 +1152,9 @@ starting from the lowest after the rail's group state is reset, and after each
 decision, clamp skip or drop at the rerun limit (section 11.2) it goes on to
 the next switching edge of the rail, wrapping. In the 4+2 build the regulating
 rails take turns, one decision, clamp skip or drop at the rerun limit each,
-and a rail that is OFF or in FAULT gets no turn.
+and a rail that is OFF or in FAULT gets no turn. A decision taken in the other
+rail's turn and dropped by an event (section 11.2) leaves the turn with the
+rail whose turn it was.
 
 At the start of a decision the group's A is its live values, and its B setting
 is A moved by one step in the current direction (the first direction is
@@ -1128,8 +1173,10 @@ it as inconclusive once the decision's pool limit of pairs has completed.
 Otherwise the next pair starts. The optimizer issues each start 5 cycles after
 a period boundary at which it is idle and not frozen (section 11.2) and the
 estimator is not busy, so the next group of a decision follows the previous
-result at the first such boundary. An accepted move lands at the first
-boundary after the result that ends the decision.
+result at the first such boundary. It takes at most one start or clamp skip
+per boundary, and it is not idle at a boundary at which an event drops its
+decision. An accepted move lands at the first boundary after the result that
+ends the decision.
 
 The pool limit is set by the decision as below. ``PAIRS``, ``PAIRS_MAX`` and
 ``MAX_STEP`` are taken as live in the result cycle that completes the pair,
@@ -1257,8 +1304,9 @@ two-look rate, and 23/16 gives 0.496%.
 
 While the estimator's current window is flagged, the optimizer holds A and
 starts no new group until one window has closed clean. B is not applied while
-frozen, and a B already applied is replaced by A at the next boundary. The
-group is then flagged and run again as a rerun of the same decision.
+frozen, and a B already applied is replaced by A at the first boundary after
+the cycle of the event that flagged the window. The group is then flagged and
+run again as a rerun of the same decision.
 
 A flagged result is run again within its decision, and the decision keeps the
 clean pairs it has. A result with ``bvr_pe_group_flag`` set reruns that group
@@ -1319,7 +1367,9 @@ between two groups of a decision gives no abort pulse, and the next start is
 marked first. ``OPT_EN`` goes live at a boundary and is seen from the next
 cycle, so clearing it aborts the running group in the cycle after that
 boundary and restores A at the following boundary, while a B already live
-stays for that one period.
+stays for that one period. The following boundary also resets the group state
+of each rail. A start decided at the boundary at which the clear goes live is
+still issued 5 cycles later and aborted in the next cycle.
 
 ==================================================  ===========================
 Event                                               Group state of the rail
@@ -1334,11 +1384,12 @@ on any phase                                        runs the same group
 edge in the group, loaded at a boundary             runs the same group
 ==================================================  ===========================
 
-A decision dropped by one of these events does not pass the turn to the other
-rail, adds nothing to ``DROPS`` and leaves the stall count unchanged. Its next
-decision starts from the live values as they stand after the event, with the
-estimator's pooled sum cleared by the first mark. A write to a phase outside
-the group only flags the running group, which is then run again as a rerun.
+A decision dropped by one of these events leaves the turn unchanged
+(section 11.1), adds nothing to ``DROPS`` and leaves the stall count unchanged.
+Its next decision starts from the live values as they stand after the event,
+with the estimator's pooled sum cleared by the first mark. A write to a phase
+outside the group only flags the running group, which is then run again as a
+rerun.
 
 12. Registers
 =============
@@ -1366,10 +1417,11 @@ their own commit. ``IRQ_ENABLE``, ``LEARN_SEL``, the write-one-to-clear
 registers, ``COMMIT`` and ``CNT_CLEAR`` act at once. A read returns a status
 or counter value as it stood in its setup cycle, except ``LEARN`` (below).
 
-The interrupt output comes from a flop and is high in the cycle after the event
-that sets an enabled ``IRQ_STATUS`` bit. ``IRQ_STATUS.STALLED`` sets in the
-cycle a ``STALLED`` bit of ``OPT_STATUS`` rises, on either rail. A bit that
-stays set does not set it again after a clear.
+The interrupt output comes from a flop. It is high in the cycle after the event
+that sets an enabled ``IRQ_STATUS`` bit and falls in the cycle after the last
+enabled bit clears. ``IRQ_STATUS.STALLED`` sets in the cycle a ``STALLED`` bit
+of ``OPT_STATUS`` rises, on either rail. A bit that stays set does not set it
+again after a clear.
 
 ``CNT_CLEAR`` clears ``REJ_CNT``, ``OC_CNT`` and ``SHOOT_CNT``. Both fields of
 ``OPT_DECISIONS`` (decisions and dropped decisions) count from reset and
@@ -1418,8 +1470,9 @@ Write in the boundary cycle       The write goes live at the following boundary,
 ``COMMIT`` while pending          A second commit before the boundary is absorbed, and one
                                   copy is armed at the boundary.
 ``COMMIT`` while arming or armed  A commit completing in the cycle that arms a pending commit,
-                                  or while one is armed, is ignored. The copy takes the shadow
-                                  bank as it stands at the copy.
+                                  or later up to the copy, is ignored. Section 6.3 gives the
+                                  cycle after the copy. The copy takes the shadow bank as it
+                                  stands at the copy.
 Coefficient write and commit      A coefficient written while a commit is pending or armed is
                                   copied if it lands before the copy (section 6.3).
 ``IRQ_ENABLE`` write and a set    An enable written in the cycle its status bit is set raises
@@ -1510,7 +1563,8 @@ Address     Name              Access  Reset        Fields
                                                    [31:24] K (4 fractional bits)
 0x08C       PE_VAR_INIT       RW      0x01000000   [31:0] variance reset value
 0x090       PE_LIMITS         RW      0x00140008   [15:0] REJ_LIMIT, [25:16] LOAD_DELTA (100 mA)
-0x094       LEARN_SEL         RW      0            [4:0] {band, phase} select for LEARN
+0x094       LEARN_SEL         RW      0            [4:0] {band, phase} select for LEARN, a
+                                                   phase of 6 or 7 reads 0
 0x098       LEARN             RO      0x0000CDCD   [7:0] LH, [15:8] HL, [16] LH valid, [17] HL valid
 0x09C       OPT_STATUS        RO      0            [1:0] CONVERGED per rail, [3:2] TRIM_SETTLED
                                                    per rail, [5:4] STALLED per rail,
@@ -1570,7 +1624,8 @@ Address     Name              Access  Reset        Fields
 0x200 + 4p  DT_LIVE           RO      0x0000CDCD   [7:0] DT_LH, [15:8] DT_HL live,
                                                    [23:16] LH floor, [31:24] HL floor
 0x220 + 4p  DT_CMD            RW      0xCDCD       [7:0] DT_LH, [15:8] DT_HL command
-0x240 + 4p  FLOOR             RW      0            [7:0] LH floor, [15:8] HL floor, saturate at 205
+0x240 + 4p  FLOOR             RW      0            [7:0] LH floor, [15:8] HL floor, written value
+                                                   saturated at 205, without raises
 0x260 + 4i  DT_TABLE          RW      0xCDCD       i = 4 r + band: [7:0] LH, [15:8] HL
 0x300 + 4c  REJ_CNT           RO      0            [15:0] rejects of channel c (section 5.4)
 0x330       OC_CNT            RO      0            [15:0] cycle-by-cycle cuts
