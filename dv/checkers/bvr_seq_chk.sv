@@ -88,9 +88,11 @@ module bvr_seq_chk #(
     end
   end
 
-  // Duty for a set point in mV on an input sample in 2 mV codes
+  // Duty for a set point in mV on an input sample in 2 mV codes. A zero
+  // sample saturates a nonzero code only, and a code of 0 gives 0 at any input.
   function automatic real preset_ideal(input logic [9:0] vset, input logic [11:0] vin);
     real duty;
+    if (vset == 10'd0) return 0.0;
     if (vin == 12'd0) return real'(DUTY_MAX);
     duty = real'(vset) * 10240.0 / (2.0 * real'(vin));
     return (duty > real'(DUTY_MAX)) ? real'(DUTY_MAX) : duty;
@@ -115,7 +117,12 @@ module bvr_seq_chk #(
     localparam logic [2:0] NACT_FULL = 3'(NFULL);
     localparam int BASE = (r == 0) ? 0 : 4;
 
-    wire [7:0] dead_lh = bvr_opt_dt_lh_i[BASE*8+:8];
+    // DT_LH is taken in the cycle that decides the start, the last cycle of
+    // OFF, one cycle before the preset strobe. A value loaded at that
+    // boundary is live only in the strobe cycle.
+    logic [7:0] dead_lh;
+
+    always_ff @(posedge clk) dead_lh <= bvr_opt_dt_lh_i[BASE*8+:8];
 
     wire [1:0] state = bvr_seq_state_o[r*2+:2];
     wire [9:0] vset = bvr_seq_vset_o[r*10+:10];

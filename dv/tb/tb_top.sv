@@ -645,6 +645,7 @@ module tb_top;
   `BVR_COVER_TESTS
 `include "tests_cover_regs.svh"
 `include "tests_edge.svh"
+`include "tests_preset.svh"
 `endif
 
 endmodule

@@ -555,10 +555,15 @@ module seqopt_harness #(
 
   assign irail_vld = irail_auto && rst_n && (cycle % PERIOD == irail_slot);
 
-  // Preset strobes, counted with the duty and code they carried
+  // Preset strobes, counted with the duty and code they carried, and DT_LH
+  // of the rail's first phase in the cycle that decided the start
   int preset_count[RAILS];
   int preset_duty[RAILS];
   int preset_vset[RAILS];
+  int preset_dead[RAILS];
+  logic [47:0] dt_lh_before;
+
+  always @(posedge clk) dt_lh_before <= opt_dt_lh;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,6 +574,7 @@ module seqopt_harness #(
           preset_count[r] <= preset_count[r] + 1;
           preset_duty[r]  <= int'(seq_preset_duty[r*14+:14]);
           preset_vset[r]  <= int'(seq_vset[r*10+:10]);
+          preset_dead[r]  <= int'(dt_lh_before[((r == 0) ? 0 : 4)*8+:8]);
         end
       end
     end

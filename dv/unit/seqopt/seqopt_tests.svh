@@ -529,12 +529,12 @@ endtask
 // ---------------------------------------------------------------------------
 function automatic int ideal_duty(int mv, int vin_code);
   int duty;
+  if (mv == 0) return 0;
   if (vin_code == 0) return 16383;
   duty = (mv * 5120 + vin_code / 2) / vin_code;
   return (duty > 16383) ? 16383 : duty;
 endfunction
 
-// Tolerance on the ideal duty, compared after DT_LH of the first phase
 // One error sample on every rail in the same cycle
 task automatic err_sample_all(int code);
   for (int r = 0; r < RAILS; r++) begin
@@ -546,11 +546,13 @@ task automatic err_sample_all(int code);
   step(20);
 endtask
 
+// Tolerance on the ideal duty, compared after DT_LH of the first phase in the
+// cycle that decided the start
 task automatic expect_near(string what, int r, int got, int ideal);
   int tol;
   int want;
   tol  = 2 + ideal / 250;
-  want = ideal - int'(opt_dt_lh[((r == 0) ? 0 : 4)*8+:8]);
+  want = ideal - preset_dead[r];
   if (want < 0) want = 0;
   if (got < want - tol || got > want + tol)
     fail($sformatf("%s is %0d, expected %0d +- %0d", what, got, want, tol));
@@ -667,6 +669,61 @@ task automatic test_seq_track();
     expect_eq("presets after a catch-up", preset_count[r], 7);
     expect_near("preset duty after a catch-up", r, preset_duty[r],
                 ideal_duty(preset_vset[r], 2500));
+  end
+  regs_rail_en = '0;
+  step();
+
+  // A code of 0 gives a preset of 0, also on a zero input sample
+  vin = 12'd0;
+  for (int i = 0; i < 4; i++) err_sample_all(-128);
+  err_sample_all(0);
+  regs_rail_en = '1;
+  err_sample_all(0);
+  step(8);
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state at code 0 and input code 0", state_of(r), SOFT_START);
+    expect_eq("presets at code 0", preset_count[r], 8);
+    expect_eq("code at the preset", preset_vset[r], 0);
+    expect_eq("preset duty at code 0 and input code 0", preset_duty[r], 0);
+  end
+  regs_rail_en = '0;
+  step();
+
+  // DT_LH loaded at the boundary that decides the start: the preset takes the
+  // value of the deciding cycle, and the new one is live from the strobe on
+  vin = 12'd2500;
+  to_boundary();
+  for (int r = 0; r < RAILS; r++) begin
+    dt_wr[(r == 0) ? 0 : 4] = 1'b1;
+    dt_lh[(r == 0) ? 0 : 4] = 8'd144;
+    dt_hl[(r == 0) ? 0 : 4] = 8'd205;
+  end
+  step();
+  dt_wr = '0;
+  for (int i = 0; i < 3; i++) err_sample_all(127);
+  err_sample_all(19);
+  err_sample_all(0);
+  regs_rail_en = '1;
+  to_boundary();
+  step(PERIOD - 1);
+  for (int r = 0; r < RAILS; r++) verr[r] = '0;
+  err_vld = '1;
+  step();
+  err_vld = '0;
+  for (int r = 0; r < RAILS; r++) begin
+    dt_wr[(r == 0) ? 0 : 4] = 1'b1;
+    dt_lh[(r == 0) ? 0 : 4] = 8'd48;
+  end
+  step();
+  dt_wr = '0;
+  step(8);
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("state after a start on a DT_LH load", state_of(r), SOFT_START);
+    expect_eq("presets on a DT_LH load", preset_count[r], 9);
+    expect_eq("DT_LH in the deciding cycle", preset_dead[r], 144);
+    expect_eq("DT_LH after the start", int'(opt_dt_lh[((r == 0) ? 0 : 4)*8+:8]), 48);
+    expect_near_dead("preset duty on a DT_LH load", preset_duty[r],
+                     ideal_duty(preset_vset[r], 2500), 144);
   end
   regs_rail_en = '0;
   step();
