@@ -645,6 +645,8 @@ module tb_top;
   `BVR_COVER_TESTS
 `include "tests_cover_regs.svh"
 `include "tests_edge.svh"
+`include "tests_abort_hold.svh"
+`include "tests_err_adv.svh"
 `endif
 
 endmodule
