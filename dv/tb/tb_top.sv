@@ -646,6 +646,8 @@ module tb_top;
 `include "tests_cover_regs.svh"
 `include "tests_edge.svh"
 `include "tests_preset.svh"
+`include "tests_abort_hold.svh"
+`include "tests_err_adv.svh"
 `endif
 
 endmodule
