@@ -48,6 +48,7 @@ module bvr_dpwm #(
 );
 
   `include "bvr_defs.vh"
+  `include "bvr_regmap.vh"
 
   // ---------------------------------------------------------------------------
   // Constants
@@ -60,6 +61,8 @@ module bvr_dpwm #(
   localparam integer WALK_W = 5;
   localparam integer NFULL_0 = (RAILS == 1) ? 6 : 4;
   localparam integer NFULL_1 = 2;
+  localparam integer ERR_SPACE = 40;
+  localparam integer SPACE_W = 6;
   localparam [BVR_CNT_W-1:0] LAST_CNT = BVR_PERIOD_CYCLES[BVR_CNT_W-1:0] - 1'b1;
   localparam [BVR_CNT_W:0] PERIOD_CNT = BVR_PERIOD_CYCLES[BVR_CNT_W:0];
   localparam [BVR_CNT_W:0] LATCH_LEAD = L_LATCH[BVR_CNT_W:0];
@@ -122,6 +125,36 @@ module bvr_dpwm #(
     end
   endfunction
 
+  // Cycles from the start of slot s to the start of the rail's next slot
+  function automatic [BVR_CNT_W-1:0] slot_gap;
+    input rail;
+    input [2:0] slot;
+    input [2:0] last;
+    begin
+      if (slot == last)
+        slot_gap = PERIOD_CNT[BVR_CNT_W-1:0] + slot_cycle(rail, 3'd0) - slot_cycle(rail, slot);
+      else slot_gap = slot_cycle(rail, slot + 3'd1) - slot_cycle(rail, slot);
+    end
+  endfunction
+
+  // First slot that starts later than the reset ERR_ADV after the boundary
+  function automatic [2:0] first_slot;
+    input rail;
+    input [2:0] last;
+    reg [2:0] slot;
+    reg       found;
+    begin
+      first_slot = 3'd0;
+      found      = 1'b0;
+      for (slot = 3'd0; slot <= last; slot = slot + 3'd1) begin
+        if (!found && slot_cycle(rail, slot) > {1'b0, BVR_RST_ERR_ADV}) begin
+          first_slot = slot;
+          found      = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Period counter
   // ---------------------------------------------------------------------------
@@ -156,32 +189,49 @@ module bvr_dpwm #(
   // ---------------------------------------------------------------------------
   // Error sample requests
   // ---------------------------------------------------------------------------
-  wire [BVR_CNT_W:0] err_sum = {1'b0, cnt_nx} + {2'b00, bvr_regs_err_adv_i};
-  wire [BVR_CNT_W-1:0] err_ahead = (err_sum >= PERIOD_CNT) ?
-                                   err_sum[BVR_CNT_W-1:0] - BVR_PERIOD_CYCLES[BVR_CNT_W-1:0] :
-                                   err_sum[BVR_CNT_W-1:0];
-  reg [RAILS-1:0] err_hit;
-  reg [RAILS-1:0] err_req_q;
-  integer s;
+  // Each rail keeps the slot it requests next and the cycles left to that
+  // slot's start, so an ERR_ADV change can neither repeat nor skip a slot. A
+  // slot whose request point a raised ERR_ADV has passed is requested late, but
+  // never within ERR_SPACE cycles of the previous request, so samples stay 24
+  // cycles apart at any converter latency up to 16 cycles.
+  genvar e;
+  generate
+    for (e = 0; e < RAILS; e = e + 1) begin : g_err
+      localparam integer FULL = (e == 1) ? NFULL_1 : NFULL_0;
+      localparam [2:0] LAST = FULL[2:0] - 3'd1;
+      localparam [2:0] FIRST = first_slot(e, LAST);
+      localparam [SPACE_W-1:0] SPACE_READY = ERR_SPACE[SPACE_W-1:0] - 1'b1;
 
-  always @* begin
-    err_hit = {RAILS{1'b0}};
-    for (s = 0; s < NFULL_0; s = s + 1) begin
-      if (err_ahead == slot_cycle(1'b0, s[2:0])) err_hit[0] = 1'b1;
-    end
-    if (RAILS == 2) begin
-      for (s = 0; s < NFULL_1; s = s + 1) begin
-        if (err_ahead == slot_cycle(1'b1, s[2:0])) err_hit[RAILS-1] = 1'b1;
+      reg [2:0] slot_q;
+      reg [BVR_CNT_W-1:0] lead_q;
+      reg [SPACE_W-1:0] space_q;
+      reg req_q;
+
+      wire [BVR_CNT_W-1:0] lead_nx = lead_q - 1'b1;
+      wire due = (lead_nx <= {1'b0, bvr_regs_err_adv_i}) && (space_q == SPACE_READY);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_q  <= FIRST;
+          lead_q  <= slot_cycle(e, FIRST);
+          space_q <= SPACE_READY;
+          req_q   <= 1'b0;
+        end else begin
+          req_q <= due;
+          if (due) begin
+            slot_q  <= (slot_q == LAST) ? 3'd0 : slot_q + 3'd1;
+            lead_q  <= lead_nx + slot_gap(e, slot_q, LAST);
+            space_q <= {SPACE_W{1'b0}};
+          end else begin
+            lead_q <= lead_nx;
+            if (space_q != SPACE_READY) space_q <= space_q + 1'b1;
+          end
+        end
       end
+
+      assign bvr_dpwm_err_req_o[e] = req_q;
     end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) err_req_q <= {RAILS{1'b0}};
-    else err_req_q <= err_hit;
-  end
-
-  assign bvr_dpwm_err_req_o = err_req_q;
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Input V and I walk

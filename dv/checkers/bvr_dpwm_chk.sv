@@ -19,7 +19,9 @@ module bvr_dpwm_chk #(
     input logic [      5:0] phase_on,
     input logic [RAILS-1:0] all_off,
     input logic [RAILS-1:0] crowbar,
-    input logic [      5:0] oc_cut
+    input logic [      5:0] oc_cut,
+    input logic [RAILS-1:0] err_req,
+    input logic [      7:0] err_adv
 );
 
   localparam logic [2:0] OFF = 3'd0;
@@ -224,6 +226,82 @@ module bvr_dpwm_chk #(
         (!start[p] || fine_ls[p*5+:5] == fine))
     else $error("bvr_dpwm_chk: phase %0d start at count %0d fine %0d, offset %0d", p, cnt,
                 fine_ls[p*5+:5], offset);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error requests, one per slot
+  // ---------------------------------------------------------------------------
+  // Requests serve the slots of a rail in order, starting after reset with the
+  // first slot that starts later than the reset ERR_ADV (48 cycles) after the
+  // boundary. The request for a slot comes in the first cycle in which its start
+  // is at most ERR_ADV cycles ahead and 40 cycles have passed since the rail's
+  // last request. Order alone cannot show a missed slot once ERR_ADV exceeds
+  // the slot spacing, so the request is held to that cycle exactly.
+  localparam int ErrSpace = 40;
+  localparam int ErrAdvReset = 48;
+
+  function automatic int slot_cycle(input int slot, input int count, input int rail);
+    return offset_of(slot, count, rail) / 32;
+  endfunction
+
+  function automatic int slot_gap(input int slot, input int count, input int rail);
+    int next;
+    next = (slot + 1) % count;
+    return (slot_cycle(next, count, rail) - slot_cycle(slot, count, rail) + 320) % 320;
+  endfunction
+
+  function automatic int first_slot(input int count, input int rail);
+    for (int s = 0; s < count; s++) if (slot_cycle(s, count, rail) > ErrAdvReset) return s;
+    return 0;
+  endfunction
+
+  for (genvar r = 0; r < RAILS; r++) begin : g_err
+    localparam int Full = (RAILS == 2) ? ((r == 1) ? 2 : 4) : 6;
+    localparam int First = first_slot(Full, r);
+
+    int         slot_q;
+    int         lead_q;
+    int         since_q;
+    logic [7:0] adv_q;
+
+    // Cycles to the start of the slot served next, and since the last request
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_q  <= First;
+        lead_q  <= slot_cycle(First, Full, r);
+        since_q <= ErrSpace;
+        adv_q   <= '0;
+      end else begin
+        adv_q <= err_adv;
+        if (err_req[r]) begin
+          slot_q  <= (slot_q + 1) % Full;
+          lead_q  <= lead_q - 1 + slot_gap(slot_q, Full, r);
+          since_q <= 1;
+        end else begin
+          lead_q <= lead_q - 1;
+          if (since_q < ErrSpace) since_q <= since_q + 1;
+        end
+      end
+    end
+
+    a_err_not_early :
+    assert property (@(posedge clk) disable iff (!rst_n) err_req[r] |-> lead_q <= int'(adv_q))
+    else $error("bvr_dpwm_chk: rail %0d error request %0d cycles ahead of slot %0d, ERR_ADV %0d",
+                r, lead_q, slot_q, adv_q);
+
+    a_err_not_late :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lead_q <= int'(adv_q) && since_q >= ErrSpace |-> err_req[r])
+    else $error("bvr_dpwm_chk: rail %0d slot %0d not requested %0d cycles ahead, ERR_ADV %0d",
+                r, slot_q, lead_q, adv_q);
+
+    a_err_not_missed :
+    assert property (@(posedge clk) disable iff (!rst_n) lead_q > 0 || (lead_q == 0 && err_req[r]))
+    else $error("bvr_dpwm_chk: rail %0d slot %0d started without its error request", r, slot_q);
+
+    a_err_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) err_req[r] |-> since_q >= ErrSpace)
+    else $error("bvr_dpwm_chk: rail %0d error requests %0d cycles apart", r, since_q);
   end
 
 endmodule

@@ -49,5 +49,7 @@ bind bvr_dpwm bvr_dpwm_chk #(
     .phase_on(bvr_seq_phase_on_i),
     .all_off (bvr_seq_all_off_i),
     .crowbar (bvr_seq_crowbar_i),
-    .oc_cut  (bvr_prot_oc_cut_i)
+    .oc_cut  (bvr_prot_oc_cut_i),
+    .err_req (bvr_dpwm_err_req_o),
+    .err_adv (bvr_regs_err_adv_i)
 );

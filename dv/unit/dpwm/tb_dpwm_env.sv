@@ -21,6 +21,8 @@ module tb_dpwm_env #(
   localparam int DT_MAX = 205;
   localparam int VI_GAP = 160;
   localparam int WATCHDOG = 400000;
+  localparam int ERR_SPACE = 40;
+  localparam int ERR_ADV_RESET = 48;
 
   localparam int ST_OFF = 0;
   localparam int ST_LS = 1;
@@ -151,6 +153,18 @@ module tb_dpwm_env #(
     return (r < 0) ? r + PERIOD : r;
   endfunction
 
+  // Error slot s of a rail starts at the coarse part of its full-count offset
+  function automatic int slot_cycle(int slot, int rail);
+    return offset_of(slot, n_full(rail), rail) / 32;
+  endfunction
+
+  // Reset leaves served the slots whose requests fell before the boundary at
+  // the reset ERR_ADV
+  function automatic int first_slot(int rail);
+    for (int s = 0; s < n_full(rail); s++) if (slot_cycle(s, rail) > ERR_ADV_RESET) return s;
+    return 0;
+  endfunction
+
   function automatic int imax(int a, int b);
     return (a > b) ? a : b;
   endfunction
@@ -183,6 +197,10 @@ module tb_dpwm_env #(
   int m_cnt;
   int m_pidx;
   bit m_err         [ 2];
+  int m_err_slot    [ 2];
+  int m_err_lead    [ 2];
+  int m_err_since   [ 2];
+  int m_err_served  [ 2];
   bit m_vi;
 
   int m_tgt         [PH];
@@ -241,6 +259,9 @@ module tb_dpwm_env #(
   int cov_floor;
   int cov_reset;
   bit cov_n_seen    [ 2] [7];
+  int cov_err_late  [ 2];
+  int cov_err_spaced[ 2];
+  int cov_err_again [ 2];
 
   // Edge history seen on the DUT outputs
   bit m_hs_cut      [PH];
@@ -253,6 +274,11 @@ module tb_dpwm_env #(
   int p_fhs         [PH];
   int p_fls         [PH];
   int per_err       [ 2];
+  int err_owed      [ 2];
+  int err_sent      [ 2];
+  int err_last      [ 2];
+  int err_gap_min   [ 2];
+  bit err_armed;
   int per_vi;
   int vi_seen       [ $];
   int walk_ok;
@@ -266,6 +292,17 @@ module tb_dpwm_env #(
   int pulse_left;
   int periods;
   int debug_phase;
+
+  // Directed ERR_ADV steps
+  typedef struct {
+    int period;
+    int count;
+    int value;
+  } adv_step_t;
+
+  adv_step_t adv_steps[$];
+  int        adv_step;
+  int        adv_show;
 
   // Offset return after a late start
   localparam int RETURN_LIMIT = 971;
@@ -295,6 +332,12 @@ module tb_dpwm_env #(
     m_due_ok = 0;
     m_vi     = 0;
     m_err    = '{0, 0};
+    for (int r = 0; r < 2; r++) begin
+      m_err_slot[r]   = first_slot(r);
+      m_err_lead[r]   = slot_cycle(m_err_slot[r], r);
+      m_err_since[r]  = ERR_SPACE;
+      m_err_served[r] = -1;
+    end
     for (int k = 0; k < PH; k++) begin
       m_tgt[k]         = 0;
       m_tgt_d1[k]      = 0;
@@ -391,11 +434,25 @@ module tb_dpwm_env #(
     m_tgt_d1 = m_tgt;
     targets_of(in_prev.phase_on, m_tgt);
 
-    // Sample requests
+    // Error requests: the next slot of the rail is requested once its start is
+    // at most ERR_ADV cycles ahead and ERR_SPACE cycles have passed since the
+    // rail's last request
     for (int r = 0; r < RAILS; r++) begin
-      m_err[r] = 0;
-      for (int s = 0; s < n_full(r); s++)
-      if (mod_period(m_cnt + in_prev.err_adv) == offset_of(s, n_full(r), r) / 32) m_err[r] = 1;
+      int next;
+      m_err_lead[r]--;
+      m_err_served[r]--;
+      if (m_err_since[r] < ERR_SPACE) m_err_since[r]++;
+      if (m_err_served[r] >= 0 && m_err_served[r] == in_prev.err_adv) cov_err_again[r]++;
+      m_err[r] = (m_err_lead[r] <= in_prev.err_adv) && (m_err_since[r] >= ERR_SPACE);
+      if (m_err_lead[r] <= in_prev.err_adv && !m_err[r]) cov_err_spaced[r]++;
+      if (m_err[r]) begin
+        if (m_err_lead[r] < in_prev.err_adv) cov_err_late[r]++;
+        next            = (m_err_slot[r] + 1) % n_full(r);
+        m_err_served[r] = m_err_lead[r];
+        m_err_lead[r] += mod_period(slot_cycle(next, r) - slot_cycle(m_err_slot[r], r));
+        m_err_slot[r]  = next;
+        m_err_since[r] = 0;
+      end
     end
     m_vi = (m_cnt == walk_cycles(m_pidx % 32)) || (m_cnt == walk_cycles(m_pidx % 32) + VI_GAP);
 
@@ -640,6 +697,68 @@ module tb_dpwm_env #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Error requests, counted against slot starts
+  // ---------------------------------------------------------------------------
+  // Requests serve the slots in order from the first slot after reset. The
+  // request count may run ahead of the slot starts seen by no more than the
+  // slots starting within ERR_ADV cycles, and must have caught up with them at
+  // every slot start.
+  task automatic err_checks();
+    int window;
+    bit slot_now;
+    if (adv_show > 0) adv_show--;
+    if (!in_cur.rst_n) begin
+      err_owed  = '{0, 0};
+      err_sent  = '{0, 0};
+      err_last  = '{-1, -1};
+      err_armed = 0;
+      return;
+    end
+    // Slots of the first period ahead of the first slot count as served
+    if (!err_armed) begin
+      err_armed = 1;
+      for (int r = 0; r < RAILS; r++)
+      for (int s = 0; s < first_slot(r); s++) if (slot_cycle(s, r) > 0) err_sent[r]++;
+      return;
+    end
+    for (int r = 0; r < RAILS; r++) begin
+      window   = 0;
+      slot_now = 0;
+      for (int s = 0; s < n_full(r); s++) begin
+        if (mod_period(slot_cycle(s, r) - int'(cnt)) <= in_prev.err_adv) window++;
+        if (int'(cnt) == slot_cycle(s, r)) slot_now = 1;
+      end
+      if (err_req[r]) begin
+        err_sent[r]++;
+        if (err_sent[r] > err_owed[r] + window)
+          fail($sformatf(
+               "rail %0d: error request at count %0d is more than ERR_ADV %0d ahead of its slot",
+               r,
+               cnt,
+               in_prev.err_adv
+               ));
+        if (err_last[r] >= 0 && cyc - err_last[r] < ERR_SPACE)
+          fail($sformatf("rail %0d: error requests %0d cycles apart", r, cyc - err_last[r]));
+        if (err_last[r] >= 0) err_gap_min[r] = imin(err_gap_min[r], cyc - err_last[r]);
+        if (adv_show > 0)
+          $display(
+              "[%0d] rail %0d error request at count %0d, %0d cycles after the last",
+              cyc,
+              r,
+              cnt,
+              cyc - err_last[r]
+          );
+        err_last[r] = cyc;
+      end
+      if (slot_now) begin
+        err_owed[r]++;
+        if (err_sent[r] < err_owed[r])
+          fail($sformatf("rail %0d: slot at count %0d started without its error request", r, cnt));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Comparison against the model
   // ---------------------------------------------------------------------------
   task automatic compare();
@@ -842,6 +961,27 @@ module tb_dpwm_env #(
         if (m_cnt == 10) in_cur.duty[0] = rnd(500, 9000);
       end
       "dpwm_offset_late": offset_late_stimulus();
+      "dpwm_err_adv": begin
+        if (adv_step < adv_steps.size() && m_pidx == adv_steps[adv_step].period &&
+            m_cnt == adv_steps[adv_step].count) begin
+          $display("[%0d] ERR_ADV %0d to %0d at count %0d", cyc, in_cur.err_adv,
+                   adv_steps[adv_step].value, m_cnt);
+          in_cur.err_adv = adv_steps[adv_step].value;
+          adv_step++;
+          adv_show = 2 * PERIOD;
+        end
+      end
+      "dpwm_err_adv_random": begin
+        if (chance(4) && (m_cnt == 1 || chance(500))) begin
+          case ($urandom_range(
+              4
+          ))
+            0: in_cur.err_adv = chance(500) ? 0 : 255;
+            1, 2: in_cur.err_adv = imin(imax(in_cur.err_adv + rnd(-60, 60), 0), 255);
+            default: in_cur.err_adv = rnd(0, 255);
+          endcase
+        end
+      end
       default: fail("unknown test");
     endcase
     for (int r = 0; r < RAILS; r++) begin
@@ -1013,6 +1153,17 @@ module tb_dpwm_env #(
       "dpwm_reset": need(cov_reset > 2, "reset in mid-cycle");
       "dpwm_vi_walk": need(walk_ok >= 2, "two full walks");
       "dpwm_offset_late": need(moves_done, "every phase-set move");
+      "dpwm_err_adv": begin
+        need(adv_step == adv_steps.size(), "every ERR_ADV step");
+        need(cov_err_again[RAILS-1] > 0, "lowered ERR_ADV reaching a served slot");
+        need(cov_err_late[RAILS-1] > 0, "raised ERR_ADV passing a slot's request point");
+      end
+      "dpwm_err_adv_random":
+      for (int r = 0; r < RAILS; r++) begin
+        need(cov_err_again[r] > 0, $sformatf("rail %0d lowered ERR_ADV reaching a served slot", r));
+        need(cov_err_late[r] > 0, $sformatf("rail %0d late request", r));
+        need(cov_err_spaced[r] > 0, $sformatf("rail %0d request held for spacing", r));
+      end
       default: ;
     endcase
   endtask
@@ -1055,6 +1206,16 @@ module tb_dpwm_env #(
       void'($urandom(seed));
       defaults();
       if (test_name == "dpwm_offset_late") offset_late_setup();
+      // Changes live from the cycle after a boundary, as from PWM_CFG. The
+      // six-phase run first moves to 61 just after a request, where the
+      // change passes no request point.
+      if (test_name == "dpwm_err_adv") begin
+        if (RAILS == 1) adv_steps = '{'{1, 6, 61}, '{5, 1, 49}, '{9, 1, 61}};
+        else adv_steps = '{'{5, 1, 36}, '{9, 1, 48}};
+        if (!$test$plusargs("PERIODS")) periods = 14;
+      end
+      adv_step     = 0;
+      adv_show     = 0;
       in_cur.rst_n = 0;
       in_prev      = in_cur;
       in_prev2     = in_cur;
@@ -1066,6 +1227,13 @@ module tb_dpwm_env #(
       walk_ok       = 0;
       walk_wrap     = -1;
       count_checks  = (test_name != "dpwm_random") && (test_name != "dpwm_reset");
+      if (test_name == "dpwm_err_adv" || test_name == "dpwm_err_adv_random") count_checks = 0;
+
+      err_armed   = 0;
+      err_owed    = '{0, 0};
+      err_sent    = '{0, 0};
+      err_last    = '{-1, -1};
+      err_gap_min = '{PERIOD, PERIOD};
       for (int k = 0; k < PH; k++) begin
         e_hs_off[k] = -100000;
         e_ls_off[k] = -100000;
@@ -1105,10 +1273,19 @@ module tb_dpwm_env #(
           );
         compare();
         edge_checks();
+        err_checks();
         if (test_name == "dpwm_vi_walk") walk_check();
         if (test_name == "dpwm_offset_late") offset_late_check();
         if (cyc > first_release + periods * PERIOD || moves_done) begin
           final_checks();
+          for (int r = 0; r < RAILS; r++)
+          $display(
+              "RESULT rail %0d: closest error requests %0d cycles apart, %0d late requests, %0d cycles held for spacing",
+              r,
+              err_gap_min[r],
+              cov_err_late[r],
+              cov_err_spaced[r]
+          );
           if (!failed) $display("TEST %s PASSED", test_name);
           $finish;
         end
