@@ -115,7 +115,8 @@ start.
 =====================  ====================================================
 Channel                Requests
 =====================  ====================================================
-Error, per rail        One per slot of the rail's full phase count at
+Error, per rail        One per slot of the rail's full phase count, with
+                       ``ERR_ADV`` steady at
                        ``cnt = (floor(slot offset / 32) - ERR_ADV) mod 320``.
                        Slot cycles are 0, 53, 106, 160, 213 and 266 in the
                        six-phase build, and 0, 80, 160, 240 (rail A) and
@@ -133,6 +134,15 @@ Input V and I          ``cnt = w`` and ``cnt = w + 160`` with
                        The request due in the cycle reset is released is not
                        issued.
 =====================  ====================================================
+
+Each rail requests its error slots in order. A slot is requested in the first
+cycle in which its start is at most ``ERR_ADV`` cycles ahead, with ``ERR_ADV``
+as it stood in the cycle before, and at least 40 cycles after the rail's
+previous error request. After ``ERR_ADV`` is lowered, a slot already requested
+is not requested again. After it is raised, a slot whose request point has
+passed is requested late, but never after the slot's start. The first request
+after reset is for the first slot that starts more than 48 cycles (the reset
+``ERR_ADV``) after the boundary.
 
 The verification environment assumes converters that answer within 16 cycles.
 The stale timeout (``STALE`` field of the channel's ``FE_CHAN`` register) must
@@ -1710,6 +1720,7 @@ bvr_opt_group_start        1         Group start request (section 10.1)
 bvr_opt_group_order        1         Order of the requested group, 1 = B-A-A-B
 bvr_opt_group_first        1         Requested group is the first of a decision
 bvr_opt_group_abort        1         Group abort
+bvr_pe_busy                1         Estimator busy (section 10.1)
 bvr_pe_lead                1         High from the cycle after an accept to the
                                      boundary cycle that begins the group
 bvr_pe_group_begin         1         High in the boundary cycle that begins a
