@@ -48,7 +48,8 @@ The table below lists the findings.
        optimizer freezes.
      - High
      - Only a rail state change or soft start flags a window. A rail off or in
-       fault for the whole window is masked and gets no optimizer turn.
+       fault for the whole window adds no flag through its error, state,
+       phase count, band or set point, and gets no optimizer turn.
      - ``4p2 opt_rail_b_off`` and ``4p2 opt_rail_b_fault`` (rail A converges
        in 18 decisions with no flagged window and rail B gets no turn),
        ``unit-pwrest pwrest_rails``, ``unit-dtopt dtopt_rails``
@@ -363,6 +364,35 @@ that follows.
        allow a start from a full-scale sample at a code of 0.
      - ``6p ov_ring_deep_clear``, ``4p2 ov_ring_deep_clear_b`` (both fail,
        listed as known failures)
+   * - DR-44
+     - A load-band change aborts the running group in the cycle after the
+       boundary, and the estimator cleared the current window's flag as its
+       sequence went idle, so the band event was lost and the optimizer
+       started a group 325 cycles later with no clean window in between. A
+       window that closed at that boundary lost its report to the abort, so
+       a window flagged only by its load test never set the hold.
+     - High
+     - The aborted window, with its flag, stays the current window until
+       the monitor window that starts at the next boundary, and a window
+       closed before an abort is still reported (Interface Specification,
+       section 10.5).
+     - ``6p abort_hold``, ``4p2 abort_hold_a``, ``unit-pwrest
+       pwrest_abort_hold`` (model)
+   * - DR-45
+     - An ``ERR_ADV`` change while a rail runs moved a slot's request
+       across the boundary, so the slot was requested twice (61 to 49 on
+       six phases, requests 12 cycles apart, the first ended as stale and
+       ``ERR_STALE`` faulted the rail) or not at all (49 to 61).
+     - High
+     - Each rail requests its slots in order and keeps the next slot and
+       the cycles to its start. A passed request point is requested late,
+       at least 40 cycles after the previous request (Interface
+       Specification, section 2.3).
+     - ``6p err_adv_steps``, ``err_adv_steps_fast``, ``err_adv_random``,
+       ``4p2 err_adv_steps_two``, ``err_adv_steps_two_fast``,
+       ``err_adv_random_two``, ``unit-dpwm dpwm_err_adv``,
+       ``dpwm_err_adv_random``, the DPWM checker's request assertions in
+       every test
 
 3. Second Review
 ================
@@ -483,9 +513,7 @@ model.
      - ``unit-pwrest pwrest_flags`` (phase count, ``DT_CMD`` write and error
        band in each of the four settles), ``unit-pwrest pwrest_rails`` (rail
        B disabled in W3's settle), ``6p opt_settle_shed``, ``6p
-       opt_settle_write`` and ``4p2 opt_settle_rail_b`` (model; the last
-       flags every group but fails on model mismatches after the disable,
-       a known failure)
+       opt_settle_write`` and ``4p2 opt_settle_rail_b`` (model)
    * - DR-30
      - A group of W + G = 300 periods is three 2.5 kHz ripple cycles long, so
        a repeat sees the ripple at nearly the same phase and a locked bias
