@@ -82,6 +82,7 @@ export NUM_CORES           ?= 4
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
-# Each corner's slack, the cell and flop counts and the unrouted nets are
-# written to reports/.../6_figures.rpt for syn/pnr_report.py.
+# Each corner's slack and pin spread per phase, the cell and flop counts and
+# the unrouted nets are written to reports/.../6_figures.rpt for
+# syn/pnr_report.py.
 export POST_FINAL_REPORT_TCL = $(BVR_SYN_DIR)/pnr_figures.tcl

@@ -13,6 +13,22 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # builds bvr_vrc_6p and bvr_vrc_4p2 are timed whole.
 set design [current_design]
 
+# -----------------------------------------------------------------------------
+# Pins of the block
+# -----------------------------------------------------------------------------
+# Every output pin of the block is timed with a 5 fF load.
+set pin_load  5
+
+# Phase of a gate or fine-code port, -1 for any other port. Phase p owns gate
+# bit p and fine-code bits 5p to 5p + 4, on the builds (bvr_gate_hs_o) and on
+# bvr_dpwm alone (bvr_dpwm_gate_hs_o).
+proc bvr_phase_of {port_name} {
+  if {[regexp {^bvr_(?:dpwm_)?(gate|fine)_[hl]s_o\[([0-9]+)\]$} $port_name -> kind bit]} {
+    return [expr {$kind eq "gate" ? $bit : $bit / 5}]
+  }
+  return -1
+}
+
 if {[string match bvr_vrc_* $design]} {
   # ---------------------------------------------------------------------------
   # Port delays (ps)
@@ -35,10 +51,18 @@ if {[string match bvr_vrc_* $design]} {
   }]
   set reset_input [get_ports rst_n]
 
+  set plain_outputs {}
+  foreach port [all_outputs] {
+    if {[bvr_phase_of [get_full_name $port]] < 0} {
+      lappend plain_outputs $port
+    }
+  }
+
   set_input_delay  -clock clk -max $input_max  $sync_inputs
   set_input_delay  -clock clk -min $input_min  $sync_inputs
-  set_output_delay -clock clk -max $output_max [all_outputs]
-  set_output_delay -clock clk -min $output_min [all_outputs]
+  set_output_delay -clock clk -max $output_max $plain_outputs
+  set_output_delay -clock clk -min $output_min $plain_outputs
+  set_load $pin_load $plain_outputs
 
   # ---------------------------------------------------------------------------
   # Asynchronous inputs
@@ -135,9 +159,7 @@ if {[string match bvr_vrc_* $design]} {
     bvr_iin_vld_i      bvr_iin_data_i*
     bvr_psel_i         bvr_penable_i      bvr_pwrite_i
     bvr_paddr_i*       bvr_pwdata_i*      bvr_pstrb_i*       bvr_pprot_i*
-    bvr_dpwm_gate_hs_o* bvr_dpwm_gate_ls_o*
-    bvr_dpwm_fine_hs_o* bvr_dpwm_fine_ls_o*
-    bvr_prdata_o*       bvr_pready_o       bvr_pslverr_o      bvr_irq_o
+    bvr_prdata_o*      bvr_pready_o       bvr_pslverr_o      bvr_irq_o
   }
 
   proc bvr_launch {port_name} {
@@ -179,12 +201,59 @@ if {[string match bvr_vrc_* $design]} {
 
   foreach port [all_outputs] {
     set name [get_full_name $port]
-    if {[bvr_on_pin $name]} {
+    if {[bvr_phase_of $name] >= 0} {
+      continue
+    } elseif {[bvr_on_pin $name]} {
       set_output_delay -clock clk -max $pin_out_max  $port
       set_output_delay -clock clk -min $pin_out_min  $port
+      set_load $pin_load $port
     } else {
       set_output_delay -clock clk -max [expr {$clk_period - [bvr_launch $name]}] $port
       set_output_delay -clock clk -min [expr {-$hold_launch}] $port
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Gate and fine-code pins
+# -----------------------------------------------------------------------------
+# The delay line times each edge from a gate pin and the fine code that
+# changes with it, so the pins of one phase must switch within one tick
+# (97.66 ps) of each other at every corner. One SDC serves WC and BC, and in
+# the bvr_dpwm layout these pins switch 300 to 400 ps after the clock edge at
+# WC but 150 to 200 ps after it at BC, clock tree included. No window of
+# arrival narrower than a tick holds at both corners, so the window is wide
+# (100 to 800 ps, which leaves room for the deeper clock tree of the whole
+# block) and the spread is held by data checks, which each corner times on
+# its own.
+#
+# Each pin of a phase gets a setup data check against every other pin of the
+# phase, which bounds the latest late arrival by the earliest early one. No
+# hold data check is used, because OpenSTA times it against the previous
+# clock edge. The checks allow 85 ps, 12 ps under a tick, because they take
+# the clock reconvergence credit (about 10 ps at WC) that the spread report
+# of the layout leaves in.
+set phase_late     800
+set phase_early    100
+set phase_spread    85
+
+set phase_pins [dict create]
+foreach port [all_outputs] {
+  set phase [bvr_phase_of [get_full_name $port]]
+  if {$phase >= 0} {
+    dict lappend phase_pins $phase $port
+  }
+}
+
+dict for {phase pins} $phase_pins {
+  set_output_delay -clock clk -max [expr {$clk_period - $phase_late}] $pins
+  set_output_delay -clock clk -min [expr {-$phase_early}] $pins
+  set_load $pin_load $pins
+  foreach early $pins {
+    foreach late $pins {
+      if {$late ne $early} {
+        set_data_check -from $early -to $late -setup [expr {-$phase_spread}]
+      }
     }
   }
 }

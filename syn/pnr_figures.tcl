@@ -65,4 +65,23 @@ foreach net [$block getNets] {
   }
 }
 puts $handle [format "nets %d unrouted %d" $nets $unrouted]
+
+# -----------------------------------------------------------------------------
+# Pin spread per phase and corner (ps)
+# -----------------------------------------------------------------------------
+# Written only where the gate and fine-code pins are, so in bvr_dpwm. A phase
+# whose pins lack a timed arrival is written as none.
+source [file join [file dirname [info script]] pin_spread.tcl]
+set groups [bvr_phase_ports]
+foreach corner $::env(CORNERS) {
+  foreach phase [lsort -integer [dict keys $groups]] {
+    set spread [bvr_pin_spread [dict get $groups $phase] -corner $corner]
+    if {$spread eq ""} {
+      puts $handle [format "spread %-2s phase %d none" $corner $phase]
+    } else {
+      puts $handle [format "spread %-2s phase %d ps %7.2f early %s late %s" \
+          $corner $phase {*}$spread]
+    }
+  }
+}
 close $handle

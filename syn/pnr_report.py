@@ -18,10 +18,18 @@ FIGURE_LINES = {
     "cells": re.compile(
         rf"cells\s+(\d+)\s+flops\s+(\d+)\s+area_um2\s+{NUMBER}\s+physical\s+(\d+)"),
     "nets": re.compile(r"nets\s+(\d+)\s+unrouted\s+(\d+)"),
+    "spread": re.compile(
+        rf"spread\s+(\w+)\s+phase\s+(\d+)\s+(?:ps\s+{NUMBER}\s+early\s+(\S+)\s+late\s+(\S+)|none)"),
 }
 SYNTH_CELLS = re.compile(r"^\s+(\d+)\s+\S+ cells$")
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)")
 CORNERS = ("WC", "BC")
+
+# Units that drive the gate and fine-code pins, and the limit on the spread
+# of one phase's pins (one delay-line tick, 3.125 ns / 32)
+SPREAD_UNITS = {"dpwm"}
+PHASES = 6
+TICK_PS = 3125 / 32
 
 
 class ReportError(Exception):
@@ -35,7 +43,7 @@ def read(path):
 
 
 def parse_figures(path):
-    figures = {"corner": {}}
+    figures = {"corner": {}, "spread": {}}
     for line in read(path).splitlines():
         line = line.strip()
         if not line:
@@ -49,6 +57,9 @@ def parse_figures(path):
         values = match.groups()
         if key == "corner":
             figures["corner"][values[0]] = [float(value) for value in values[1:]]
+        elif key == "spread":
+            spread = None if values[2] is None else float(values[2])
+            figures["spread"][(values[0], int(values[1]))] = spread
         elif key == "constraints":
             figures["constraints"] = values[0]
         elif key == "cells":
@@ -107,6 +118,16 @@ def unit_row(folder, unit, build):
     if figures["constraints"] != "complete":
         faults.append("constraints")
 
+    spreads = {}
+    if unit in SPREAD_UNITS:
+        for corner in CORNERS:
+            spreads[corner] = [figures["spread"].get((corner, phase))
+                               for phase in range(PHASES)]
+            if None in spreads[corner]:
+                faults.append(f"pin spread {corner} missing")
+            elif max(spreads[corner]) >= TICK_PS:
+                faults.append(f"pin spread {corner}")
+
     row = (
         f"{unit:<9} {build:<4} {synth_cells:>7} {figures['cells']:>7} "
         f"{figures['flops']:>6} {figures['area']:>9.1f} "
@@ -114,7 +135,16 @@ def unit_row(folder, unit, build):
         f"{figures['corner']['BC'][0]:>8.1f} "
         f"{setup_wc[2]:>7.1f} {figures['corner']['BC'][2]:>7.1f} "
         f"{violations:>4} {figures['nets'] - figures['unrouted']:>6}/{figures['nets']:<6}")
-    return row, faults
+    return row, faults, spreads
+
+
+def spread_rows(unit, build, spreads):
+    rows = []
+    for corner, values in spreads.items():
+        cells = " ".join("   none" if value is None else f"{value:>7.1f}"
+                         for value in values)
+        rows.append(f"{unit:<9} {build:<4} {corner:<6} {cells}")
+    return rows
 
 
 def main():
@@ -128,11 +158,12 @@ def main():
           f"{'area_um2':>9} {'wns_wc':>8} {'tns_wc':>9} {'wns_bc':>8} "
           f"{'hold_wc':>7} {'hold_bc':>7} {'drc':>4} {'routed':>13}  verdict")
     failed = 0
+    spread_table = []
     for unit in args.units:
         for build in args.builds:
             folder = args.out / f"{unit}-{build}"
             try:
-                row, faults = unit_row(folder, unit, build)
+                row, faults, spreads = unit_row(folder, unit, build)
             except (ReportError, ValueError) as error:
                 print(f"{unit:<9} {build:<4} FAIL, {error}")
                 failed += 1
@@ -140,6 +171,17 @@ def main():
             verdict = "PASS" if not faults else "FAIL, " + ", ".join(faults)
             failed += bool(faults)
             print(f"{row}  {verdict}")
+            spread_table += spread_rows(unit, build, spreads)
+
+    if spread_table:
+        print()
+        print(f"Worst arrival spread of each phase's gate and fine-code pins (ps), "
+              f"limit {TICK_PS:.2f}")
+        print(f"{'unit':<9} {'build':<4} {'corner':<6} " +
+              " ".join(f"{'phase ' + str(phase):>7}" for phase in range(PHASES)))
+        for row in spread_table:
+            print(row)
+        print()
 
     total = len(args.units) * len(args.builds)
     print(f"pnr: {total - failed} of {total} layouts pass")

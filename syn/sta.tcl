@@ -41,6 +41,30 @@ set checked [check_setup -verbose -no_input_delay -no_output_delay \
     -unconstrained_endpoints -no_clock -loops]
 
 # -----------------------------------------------------------------------------
+# Pin spread per phase
+# -----------------------------------------------------------------------------
+# With an ideal clock and no wires the spread holds only the flops' clock to
+# output and the cells behind them. Clock skew and routing are added by the
+# layout, whose report checks the spread again at both corners.
+source [file join [file dirname [info script]] pin_spread.tcl]
+set tick           [expr {[get_property [get_clocks clk] period] / 32.0}]
+set phase_groups   [bvr_phase_ports]
+set spread_rows    {}
+set spread_worst   0.0
+set spread_missing [expr {[dict size $phase_groups] != 6}]
+foreach phase [lsort -integer [dict keys $phase_groups]] {
+  set spread [bvr_pin_spread [dict get $phase_groups $phase]]
+  if {$spread eq ""} {
+    lappend spread_rows [format "%-6d %-9s" $phase none]
+    set spread_missing 1
+    continue
+  }
+  lassign $spread value early_at late_at
+  lappend spread_rows [format "%-6d %-9.1f %-28s %s" $phase $value $early_at $late_at]
+  set spread_worst [expr {max($spread_worst, $value)}]
+}
+
+# -----------------------------------------------------------------------------
 # Worst paths
 # -----------------------------------------------------------------------------
 # Register-to-register paths are listed apart from the port paths, because
@@ -107,6 +131,12 @@ foreach {title rows} [list "register to register" $register_rows \
     puts $handle $row
   }
 }
+puts $handle ""
+puts $handle [format "Pin spread per phase, limit %.2f ps" $tick]
+puts $handle [format "%-6s %-9s %-28s %s" "phase" "spread_ps" "earliest" "latest"]
+foreach row $spread_rows {
+  puts $handle $row
+}
 close $handle
 
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
@@ -117,13 +147,22 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
 # -----------------------------------------------------------------------------
 if {!$checked} {
   set state "FAIL, constraints incomplete"
+} elseif {$spread_missing} {
+  set state "FAIL, no pin spread for every phase"
+} elseif {$spread_worst >= $tick} {
+  set state "FAIL, pin spread"
 } elseif {$wns < 0} {
   set state "FAIL, negative slack"
 } else {
   set state "PASS"
 }
-set line [format "synth %s: cells %d, flops %d, WNS %.1f ps, TNS %.1f ps: %s" \
-    $build $cells $flops $wns $tns $state]
+if {$spread_missing} {
+  set spread_text none
+} else {
+  set spread_text [format "%.1f ps" $spread_worst]
+}
+set line [format "synth %s: cells %d, flops %d, WNS %.1f ps, TNS %.1f ps, pin spread %s: %s" \
+    $build $cells $flops $wns $tns $spread_text $state]
 set handle [open $verdict w]
 puts $handle $line
 close $handle
