@@ -97,6 +97,21 @@ scale. A gate output changes at most once per clock cycle, and a fine code
 changes only together with its gate. A gate turned off by all-off or by a cut
 carries fine code 0.
 
+The scale holds at the pins only if the pins of one phase switch together. The
+timing budget of the gate and fine-code outputs is given in the table below.
+Every output pin of the block is timed with the load given there.
+
+=========================================================  ===========
+Parameter                                                  Value
+=========================================================  ===========
+Load on every output pin                                   5 fF
+Gate and fine-code pin change after the clock edge         100 to 800 ps
+Spread between the pins of one phase, WC and BC each       under 97.66 ps
+=========================================================  ===========
+
+The spread is taken over the two gate pins and the ten fine-code pins of a
+phase, from the earliest to the latest change at one corner.
+
 2.3 ADC channels
 ----------------
 
