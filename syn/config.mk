@@ -86,3 +86,6 @@ export NUM_CORES           ?= 4
 # the unrouted nets are written to reports/.../6_figures.rpt for
 # syn/pnr_report.py.
 export POST_FINAL_REPORT_TCL = $(BVR_SYN_DIR)/pnr_figures.tcl
+
+# The gate and fine-code pins of each phase are placed as one group.
+export PRE_IO_PLACEMENT_TCL  = $(BVR_SYN_DIR)/pin_groups.tcl
