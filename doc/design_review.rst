@@ -393,6 +393,20 @@ that follows.
        ``err_adv_random_two``, ``unit-dpwm dpwm_err_adv``,
        ``dpwm_err_adv_random``, the DPWM checker's request assertions in
        every test
+   * - DR-46
+     - Every gate and fine-code pin had an output window of 0 to 1,250 ps
+       and no load, so a layout could switch a phase's HS pin 1,875 ps after
+       its LS pin. At the 10-tick hard floor (977 ps) the gates would overlap
+       by 0.9 ns, and one tick of spread costs the 98 ps resolution.
+     - High
+     - A 5 fF load on every output pin, a 100 to 800 ps window for the gate
+       and fine-code pins, pin-to-pin checks of 85 ps inside each phase, one
+       pin group per phase, and a spread budget under one tick at WC and BC
+       (Interface Specification, section 2.2), reported per phase by
+       ``make synth`` and ``make pnr``.
+     - ``make synth`` (46.6 and 52.2 ps, ideal clock); ``make pnr`` of
+       ``bvr_dpwm`` six-phase without pin groups missed by 1.2 ps at WC
+       (98.9 ps), open
 
 3. Second Review
 ================

@@ -325,22 +325,23 @@ peaks at 267 mV (six-phase), 253 mV (four-phase) and 272 mV (two-phase), 126,
 
 The figures below were measured by `make synth` at the slow corner (WC) on
 ASAP7 against a 3.125 ns clock, with an ideal clock and no wire parasitics,
-on the present RTL less the register block change named below. Reset
-recovery and removal are not timed before placement, because the synchronized
-reset net is unbuffered until then. The flow flattens each build, so its
-report gives no breakdown by unit. An earlier RTL had 72,483 and 82,855
-cells, and the pair test, the pair variance, the rerun limit and the longer
-pool added about 19,000 and 21,000.
+on the present RTL. Reset recovery and removal are not timed before
+placement, because the synchronized reset net is unbuffered until then. The
+flow flattens each build, so its report gives no breakdown by unit. The worst
+setup slack is that of the pin-to-pin checks that hold each phase's gate and
+fine-code pins within 85 ps of each other (Interface Specification,
+section 2.2). The worst register-to-register path keeps 1,309.5 ps (six-phase)
+and 1,216.8 ps (4+2), and the worst path from an input 919.4 ps and 908.0 ps.
+The pin spread is the widest of the six phases, without a clock tree or wires.
 
-| Build | Cells | Flops | Area | Worst setup slack | Total negative slack |
-|---|---|---|---|---|---|
-| `bvr_vrc_6p` | 91,355 | 11,206 | 12,424 um2 | +965.6 ps | 0 ps |
-| `bvr_vrc_4p2` | 104,190 | 12,754 | 14,162 um2 | +911.6 ps | 0 ps |
+| Build | Cells | Flops | Area | Worst setup slack | Total negative slack | Pin spread |
+|---|---|---|---|---|---|---|
+| `bvr_vrc_6p` | 90,986 | 11,225 | 12,387 um2 | +38.4 ps | 0 ps | 46.6 ps |
+| `bvr_vrc_4p2` | 102,964 | 12,791 | 14,043 um2 | +32.8 ps | 0 ps | 52.2 ps |
 
-The whole-build figures above were measured before the register block's
-FLOOR write saturation was shared by the six phases, which removes about 200
-cells in each build. `python3 syn/breakdown.py 6p` (or `4p2`) gives the
-breakdown by unit below. It runs Yosys on the present RTL with the flow's
+`python3 syn/breakdown.py 6p` (or `4p2`) gives the
+breakdown by unit below, measured before the DPWM's error requests and the
+estimator's abort handling took their present form. It runs Yosys with the flow's
 synthesis steps and the ASAP7 slow-corner liberty but keeps the hierarchy, so
 nothing is shared or removed across unit boundaries and its totals (about
 106,000 and 122,000 cells) sit above those of `make synth`. It takes 10 to 25
@@ -367,24 +368,42 @@ reset has only an inverted output, and buffers add about 7,000 cells.
 
 Both builds are above 40,000 cells, so `make pnr` lays the design out unit by
 unit. The table below gives the routed figures of the layouts that `make pnr`
-has finished on the present RTL (slack in ps).
+has finished on the present RTL of each unit (slack in ps). The `bvr_seq`,
+`bvr_comp` and `bvr_pwrest` layouts were run before the constraints gained
+the pin loads, the gate-pin window and the pin groups, which apply only to
+ports on the pins of the chip, and these units have none.
 
 | Unit | Build | Routed cells | Flops | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed nets | Verdict |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `bvr_seq` | 6p | 4,875 | 302 | 591 um2 | +42.3 | +342.2 | +13.3 | +30.3 | 0 | 5,312 of 5,312 | pass |
 | `bvr_seq` | 4p2 | 8,633 | 536 | 1,063 um2 | +33.5 | +329.9 | +18.4 | +32.2 | 0 | 9,411 of 9,411 | pass |
 | `bvr_comp` | 6p | 6,913 | 489 | 860 um2 | +550.5 | +859.4 | +10.6 | +30.0 | 0 | 7,317 of 7,317 | pass |
+| `bvr_pwrest` | 6p | 29,710 | 2,917 | 3,923 um2 | +28.4 | +198.4 | +55.6 | +33.4 | 0 | 32,275 of 32,275 | pass |
+| `bvr_dpwm` | 6p | 13,375 | 1,797 | 1,892 um2 | -1.0 | +50.2 | +26.1 | +22.2 | 0 | 15,388 of 15,388 | fail |
 
-The other 13 layouts have no figures on the present RTL. Four of them
-(`bvr_frontend` in both builds, `bvr_dpwm` and `bvr_protect` six-phase) passed
-on an earlier RTL and are not counted. The 4+2 `bvr_comp` layout was
-still running when these figures were taken.
+The `bvr_dpwm` row is a layout without pin groups, whose phase 1 pins
+spread 98.9 ps at WC against the one-tick budget of 97.66 ps, and the
+setup miss at WC is the pin-to-pin check of that phase. The table below
+gives its spread per phase. An earlier layout of the same constraints on
+the DPWM before its present error requests spread at most 90.3 ps at WC and
+40.0 ps at BC and met timing (+3.2 ps at WC).
+
+| Corner | Phase 0 | Phase 1 | Phase 2 | Phase 3 | Phase 4 | Phase 5 |
+|---|---|---|---|---|---|---|
+| WC | 86.4 | 98.9 | 88.0 | 68.6 | 80.4 | 66.1 |
+| BC | 37.1 | 38.9 | 36.8 | 28.0 | 35.7 | 28.2 |
+
+The other 11 layouts have no figures on the present RTL. `bvr_frontend` in
+both builds and `bvr_protect` six-phase passed on an earlier RTL and are not
+counted.
 
 ### 6.5 Gate-level checks
 
-The figures below were measured by `make gls` on the netlists of `make synth`
-above, so on the present RTL less the register block's shared FLOOR
-saturation.
+The reset check below was measured by `make gls` on the netlists of
+`make synth` above. The `gls_regulate` figures are from the netlists of the
+RTL before the register block's shared FLOOR saturation, the DPWM's present
+error requests and the estimator's abort handling, because the run on the
+present netlists had not finished.
 
 | Build | Reset from X in Icarus | `gls_regulate` in Verilator |
 |---|---|---|
@@ -394,26 +413,21 @@ saturation.
 ### 6.6 Coverage, proofs and mutants
 
 The figures below come from one run of `.ci/run` from a clean clone with an
-empty HOME, pinned to four cores of this 8-core machine (so `JOBS` was 4)
-while long simulations ran on two others. It passed in 3,694 s: `lint` 9 s,
-`elab` 12 s, `make test` 3,043 s (270 tests, 265 passed and the five listed
-known failures failed), `make mutants` 489 s, then `make coverage` and
-`make formal` (131 s). The builds and runs of `make test` add up to 11,285 s.
+empty HOME on this 8-core machine (`JOBS` 8), while three unit layouts and a
+synthesis shared it. It passed: `lint` 12 s, `elab` 15 s, `make test`
+2,876 s (289 tests, 284 passed and the five listed known failures matched
+their entries), `make mutants` 233 s, `make coverage` 5 s and `make formal`
+81 s. The builds and runs of `make test` add up to 19,579 s under that load.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line coverage of the RTL, total | 99.9% (2,458 of 2,460) | 90% |
-| Branch coverage of the RTL, total | 99.5% (2,970 of 2,986) | 90% |
-| Lowest unit, lines and branches | pwrest 99.8% and 98.9% | 90% in every unit |
+| Line coverage of the RTL, total | 99.5% (2,469 of 2,481) | 90% |
+| Branch coverage of the RTL, total | 99.1% (2,981 of 3,008) | 90% |
+| Lowest unit, lines and branches | dpwm 97.2% and 97.1% | 90% in every unit |
 | Cover points of the verification plan | 106 of 106 hit | every point |
 | Exclusions | none | each with its reason |
 | Proofs | 31 of 31 pass, all unbounded by induction | none undecided |
 | Mutants | 32 killed, 8 proved equivalent (1 by eqy, 7 by k-induction), 0 waived, 0 gone | 40 rows, at most 2 waived |
-
-A second `.ci/run` pinned to two cores (`JOBS=2`), on this tree before the
-seven tests of `dv/tests/list_edge.txt` were added, had passed `lint` and
-`elab` and finished 116 of 263 tests of `make test` when it was stopped at
-90 minutes, so CI on two cores misses its 90-minute aim (section 7).
 
 ## 7 Known Issues
 
@@ -495,11 +509,15 @@ Other open points:
   0.668 V in soft start, which runs at one eighth of the error gain.
 - The frozen-converter check keeps its averaged duty movement and holds for
   12 samples, because the plain form false-trips on the reset banks.
-- Layouts: `make pnr` has laid out 3 of the 16 unit layouts on the present
-  RTL (`bvr_seq` in both builds and `bvr_comp` six-phase, section 6.4). The
-  other 13 have not finished on it. Each layout took one to three hours here with two cores while other
-  work shared the machine.
-- The cell count of `make synth` (91,355 and 104,190) is far above the
+- Layouts: `make pnr` has laid out 4 of the 16 unit layouts on the present
+  RTL with a pass (`bvr_seq` in both builds, `bvr_comp` and `bvr_pwrest`
+  six-phase, section 6.4). The six-phase `bvr_dpwm` layout without pin
+  groups missed the pin-spread budget by 1.2 ps at WC (phase 1, 98.9 ps
+  against 97.66 ps), and a layout with one pin group per phase had not
+  finished. The other 11, `bvr_pwrest` and `bvr_dpwm` of the 4+2 build
+  among them, have not finished on the present RTL. Each layout took one to
+  three hours here while other work shared the machine.
+- The cell count of `make synth` (90,986 and 102,964) is far above the
   planning estimate of 30,000 to 40,000. Section 6.4 gives the breakdown by
   unit. The register block's flops are configuration bits that need their
   read-back and live copies, and the counters are no wider than their
@@ -514,18 +532,22 @@ Other open points:
 - The 4+2 race tests cover the front-end registers and rail B's `VSET`,
   `SHED` and commit (`4p2 race_vset_b`, `race_shed_b`, `race_commit_b`), not
   rail A's.
-- CI misses both time aims. `.ci/run` pinned to two cores (`JOBS=2`),
-  started on this tree before the seven tests of `dv/tests/list_edge.txt`
-  and their two known failures were added, had passed `lint` and `elab` and
-  finished 116 of the 263 tests of `make test` after 90 minutes. On four
-  cores the whole run took 3,694 s (section 6.6), and the summed 11,285 s
-  of `make test` with its longest path (the six-phase build and
-  `6p opt_conv_20a`, about 1,780 s) puts eight cores near 30 minutes for
-  `make test` alone. Eight cores were not measured on this tree. The four
-  runs over 1,000 s (`6p opt_conv_20a`, `opt_conv_60a`, `4p2
-  opt_rail_b_off`, `opt_rail_b_fault`) take 4,970 s. Making the reference
-  model's sample queue free of per-clock temporaries cut the summed time
-  from 15,890 s.
+- CI misses its half-hour aim. On eight cores shared with three layouts the
+  whole run took about 3,220 s (section 6.6), of which `make test` took
+  2,876 s. An earlier run pinned to two cores (`JOBS=2`) had finished 116 of
+  263 tests of `make test` after 90 minutes. The four runs over 1,000 s
+  (`6p opt_conv_20a`, `opt_conv_60a`, `4p2 opt_rail_b_off`,
+  `opt_rail_b_fault`) set the longest path.
+- When a group begins, the monitor window still open is dropped without a
+  report, so a reject count that crosses `REJ_LIMIT` only in that boundary
+  cycle never sets the hold. This follows the Interface Specification,
+  section 10.4, as written.
+- The estimator's Python model sets the hold from rejects at the window
+  report, while the design sets it as the count crosses `REJ_LIMIT`. No
+  unit case tells the two apart.
+- In the Interface Specification, simple tables whose first-column label
+  runs onto a second line (such as "Phase current, pre-start" in
+  section 2.3) render that line as a row of its own in HTML.
 - Release 1.0 is not declared. The layouts, `make long` on the present
   design, the blocked restart after a deep-ring clear and the other failures
   above stand in its way.
