@@ -404,9 +404,9 @@ that follows.
        pin group per phase, and a spread budget under one tick at WC and BC
        (Interface Specification, section 2.2), reported per phase by
        ``make synth`` and ``make pnr``.
-     - ``make synth`` (46.6 and 52.2 ps, ideal clock); ``make pnr`` of
-       ``bvr_dpwm`` six-phase without pin groups missed by 1.2 ps at WC
-       (98.9 ps), open
+     - ``make synth`` (46.6 and 52.2 ps with an ideal clock), ``make pnr``
+       of ``bvr_dpwm`` in both builds (at most 87.6 ps at WC and 38.4 ps at
+       BC). Without the pin groups one phase spread 98.9 ps at WC.
 
 3. Second Review
 ================

@@ -379,31 +379,30 @@ ports on the pins of the chip, and these units have none.
 | `bvr_seq` | 4p2 | 8,633 | 536 | 1,063 um2 | +33.5 | +329.9 | +18.4 | +32.2 | 0 | 9,411 of 9,411 | pass |
 | `bvr_comp` | 6p | 6,913 | 489 | 860 um2 | +550.5 | +859.4 | +10.6 | +30.0 | 0 | 7,317 of 7,317 | pass |
 | `bvr_pwrest` | 6p | 29,710 | 2,917 | 3,923 um2 | +28.4 | +198.4 | +55.6 | +33.4 | 0 | 32,275 of 32,275 | pass |
-| `bvr_dpwm` | 6p | 13,375 | 1,797 | 1,892 um2 | -1.0 | +50.2 | +26.1 | +22.2 | 0 | 15,388 of 15,388 | fail |
+| `bvr_dpwm` | 6p | 13,374 | 1,797 | 1,891 um2 | +4.8 | +50.6 | +25.9 | +24.2 | 0 | 15,385 of 15,385 | pass |
+| `bvr_dpwm` | 4p2 | 13,615 | 1,771 | 1,909 um2 | +5.8 | +49.7 | +29.6 | +24.1 | 0 | 15,623 of 15,623 | pass |
 
-The `bvr_dpwm` row is a layout without pin groups, whose phase 1 pins
-spread 98.9 ps at WC against the one-tick budget of 97.66 ps, and the
-setup miss at WC is the pin-to-pin check of that phase. The table below
-gives its spread per phase. An earlier layout of the same constraints on
-the DPWM before its present error requests spread at most 90.3 ps at WC and
-40.0 ps at BC and met timing (+3.2 ps at WC).
+The table below gives the worst arrival spread of each phase's gate and
+fine-code pins in the two `bvr_dpwm` layouts, in ps, against the one-tick
+budget of 97.66 ps. The worst setup slack at WC of both layouts is that of
+the pin-to-pin checks. A layout of the six-phase DPWM without pin groups
+had spread 98.9 ps at WC on phase 1.
 
-| Corner | Phase 0 | Phase 1 | Phase 2 | Phase 3 | Phase 4 | Phase 5 |
-|---|---|---|---|---|---|---|
-| WC | 86.4 | 98.9 | 88.0 | 68.6 | 80.4 | 66.1 |
-| BC | 37.1 | 38.9 | 36.8 | 28.0 | 35.7 | 28.2 |
+| Build | Corner | Phase 0 | Phase 1 | Phase 2 | Phase 3 | Phase 4 | Phase 5 |
+|---|---|---|---|---|---|---|---|
+| 6p | WC | 77.9 | 78.3 | 83.1 | 74.8 | 87.6 | 64.4 |
+| 6p | BC | 31.9 | 33.6 | 33.5 | 33.0 | 38.4 | 27.0 |
+| 4p2 | WC | 83.5 | 81.3 | 86.6 | 79.3 | 76.8 | 78.7 |
+| 4p2 | BC | 35.0 | 32.4 | 34.8 | 36.6 | 31.6 | 30.0 |
 
-The other 11 layouts have no figures on the present RTL. `bvr_frontend` in
+The other 10 layouts have no figures on the present RTL. `bvr_frontend` in
 both builds and `bvr_protect` six-phase passed on an earlier RTL and are not
 counted.
 
 ### 6.5 Gate-level checks
 
-The reset check below was measured by `make gls` on the netlists of
-`make synth` above. The `gls_regulate` figures are from the netlists of the
-RTL before the register block's shared FLOOR saturation, the DPWM's present
-error requests and the estimator's abort handling, because the run on the
-present netlists had not finished.
+The figures below were measured by `make gls` on the netlists of
+`make synth` above.
 
 | Build | Reset from X in Icarus | `gls_regulate` in Verilator |
 |---|---|---|
@@ -509,14 +508,12 @@ Other open points:
   0.668 V in soft start, which runs at one eighth of the error gain.
 - The frozen-converter check keeps its averaged duty movement and holds for
   12 samples, because the plain form false-trips on the reset banks.
-- Layouts: `make pnr` has laid out 4 of the 16 unit layouts on the present
-  RTL with a pass (`bvr_seq` in both builds, `bvr_comp` and `bvr_pwrest`
-  six-phase, section 6.4). The six-phase `bvr_dpwm` layout without pin
-  groups missed the pin-spread budget by 1.2 ps at WC (phase 1, 98.9 ps
-  against 97.66 ps), and a layout with one pin group per phase had not
-  finished. The other 11, `bvr_pwrest` and `bvr_dpwm` of the 4+2 build
-  among them, have not finished on the present RTL. Each layout took one to
-  three hours here while other work shared the machine.
+- Layouts: `make pnr` has laid out 6 of the 16 unit layouts on the present
+  RTL, all passing (`bvr_seq` and `bvr_dpwm` in both builds, `bvr_comp` and
+  `bvr_pwrest` six-phase, section 6.4). The other 10, the 4+2 `bvr_pwrest`
+  among them, have not finished on the present RTL. The six-phase
+  `bvr_pwrest` layout took about two and a half hours here while other work
+  shared the machine.
 - The cell count of `make synth` (90,986 and 102,964) is far above the
   planning estimate of 30,000 to 40,000. Section 6.4 gives the breakdown by
   unit. The register block's flops are configuration bits that need their
