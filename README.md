@@ -535,6 +535,17 @@ Other open points:
   263 tests of `make test` after 90 minutes. The four runs over 1,000 s
   (`6p opt_conv_20a`, `opt_conv_60a`, `4p2 opt_rail_b_off`,
   `opt_rail_b_fault`) set the longest path.
+- The gate-pin spread holds with little margin. Each gate pin leaves its
+  flop through a fanout buffer and an inverter, because the gate flops also
+  feed the edge scheduler and the ASAP7 flop with asynchronous reset has only
+  an inverted output, so before layout the gate pins switch about 106 ps
+  after their fine codes. The layout's timing repair pulls them within the
+  85 ps pin-to-pin checks, which leave +4.8 and +5.8 ps at WC (section 6.4).
+  Only the setup form of these checks can be used, so the repair can speed up
+  a late pin but never delay an early one. A flop per gate pin that drives
+  only the pin would remove the gap and is not built. The 5 fF load also
+  applies to the APB pins of `bvr_regs`, whose layout has not been run with
+  it.
 - When a group begins, the monitor window still open is dropped without a
   report, so a reject count that crosses `REJ_LIMIT` only in that boundary
   cycle never sets the hold. This follows the Interface Specification,
