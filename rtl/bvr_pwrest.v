@@ -372,6 +372,8 @@ module bvr_pwrest #(
   // because the front end shows the old window's count in the start cycle.
   // An abort leaves its window current, flag included, up to the next
   // boundary, so an event in the abort cycle or after it still sets the hold.
+  // A group's begin drops the monitor window unreported, so a reject count
+  // that first crosses the limit in that boundary cycle flags W1 instead.
   // No window is current from reset to the first boundary.
   reg  flag_q;
   reg  rej_en_q;
@@ -393,7 +395,7 @@ module bvr_pwrest #(
       rej_en_q <= (seq_d == SEQ_MON) || (seq_d == SEQ_ACC);
       if (open) begin
         current_q <= 1'b1;
-        flag_q    <= events;
+        flag_q    <= events | (group_begin & rej_over & ~flag_q);
       end else if (current_q) begin
         flag_q <= flag_q | events | rej_over;
       end
