@@ -162,6 +162,16 @@ if {[string match bvr_vrc_* $design]} {
     bvr_prdata_o*      bvr_pready_o       bvr_pslverr_o      bvr_irq_o
   }
 
+  # Unit outputs that bvr_top passes straight to pins of the chip keep their
+  # launch budget and carry the pin load. The DPWM's converter request drives
+  # the input-voltage and input-current pins both.
+  set pin_driven {
+    bvr_dpwm_err_req_o*  1
+    bvr_dpwm_iph_req_o*  1
+    bvr_dpwm_vi_req_o    2
+    bvr_seq_vset_o*      1
+  }
+
   proc bvr_launch {port_name} {
     upvar launch_table launch_table launch_default launch_default
     regsub {_[io](\[[0-9]+\])?$} $port_name {} signal
@@ -171,6 +181,16 @@ if {[string match bvr_vrc_* $design]} {
       }
     }
     return $launch_default
+  }
+
+  proc bvr_pins_driven {port_name} {
+    upvar pin_driven pin_driven
+    foreach {pattern pins} $pin_driven {
+      if {[string match $pattern $port_name]} {
+        return $pins
+      }
+    }
+    return 0
   }
 
   proc bvr_on_pin {port_name} {
@@ -210,6 +230,10 @@ if {[string match bvr_vrc_* $design]} {
     } else {
       set_output_delay -clock clk -max [expr {$clk_period - [bvr_launch $name]}] $port
       set_output_delay -clock clk -min [expr {-$hold_launch}] $port
+      set pins [bvr_pins_driven $name]
+      if {$pins > 0} {
+        set_load [expr {$pins * $pin_load}] $port
+      }
     }
   }
 }
