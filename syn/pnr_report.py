@@ -44,6 +44,7 @@ def read(path):
 
 def parse_figures(path):
     figures = {"corner": {}, "spread": {}}
+    seen = set()
     for line in read(path).splitlines():
         line = line.strip()
         if not line:
@@ -55,6 +56,10 @@ def parse_figures(path):
         else:
             raise ReportError(f"unparsed line in {path}: {line}")
         values = match.groups()
+        label = (key,) + values[:{"corner": 1, "spread": 2}.get(key, 0)]
+        if label in seen:
+            raise ReportError(f"repeated line in {path}: {line}")
+        seen.add(label)
         if key == "corner":
             figures["corner"][values[0]] = [float(value) for value in values[1:]]
         elif key == "spread":
