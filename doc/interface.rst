@@ -127,28 +127,31 @@ The table below gives the request schedule of each channel, with ``cnt`` the
 period counter (section 3) and ``C`` the coarse part (offset >> 5) of a phase's
 start.
 
-=====================  ====================================================
-Channel                Requests
-=====================  ====================================================
-Error, per rail        One per slot of the rail's full phase count, with
-                       ``ERR_ADV`` steady at
-                       ``cnt = (floor(slot offset / 32) - ERR_ADV) mod 320``.
-                       Slot cycles are 0, 53, 106, 160, 213 and 266 in the
-                       six-phase build, and 0, 80, 160, 240 (rail A) and
-                       40, 200 (rail B) in the 4+2 build.
-Phase current,         ``cnt = (C - IPH_LEAD) mod 320`` for a phase that is
-pre-start              switching, with no all-off or crowbar in the cycle
-                       before, and not at its first start after OFF
-Phase current,         The cycle that holds tick ``t0 + DT_LH + floor(D/2)``
-mid-pulse              of the actual start, dropped when the pulse was cut
-                       earlier. A mid-pulse request that meets a pre-start
-                       request is merged into one request.
-Input V and I          ``cnt = w`` and ``cnt = w + 160`` with
-                       ``w = floor(5p / 3)`` (six-phase) or ``w = floor(5p / 4)``
-                       (4+2), where ``p`` counts periods since reset modulo 32.
-                       The request due in the cycle reset is released is not
-                       issued.
-=====================  ====================================================
++-----------------+------------------------------------------------------------+
+| Channel         | Requests                                                   |
++=================+============================================================+
+| Error, per rail | One per slot of the rail's full phase count, with          |
+|                 | ``ERR_ADV`` steady at                                      |
+|                 | ``cnt = (floor(slot offset / 32) - ERR_ADV) mod 320``.     |
+|                 | Slot cycles are 0, 53, 106, 160, 213 and 266 in the        |
+|                 | six-phase build, and 0, 80, 160, 240 (rail A) and          |
+|                 | 40, 200 (rail B) in the 4+2 build.                         |
++-----------------+------------------------------------------------------------+
+| Phase current,  | ``cnt = (C - IPH_LEAD) mod 320`` for a phase that is       |
+| pre-start       | switching, with no all-off or crowbar in the cycle         |
+|                 | before, and not at its first start after OFF               |
++-----------------+------------------------------------------------------------+
+| Phase current,  | The cycle that holds tick ``t0 + DT_LH + floor(D/2)``      |
+| mid-pulse       | of the actual start, dropped when the pulse was cut        |
+|                 | earlier. A mid-pulse request that meets a pre-start        |
+|                 | request is merged into one request.                        |
++-----------------+------------------------------------------------------------+
+| Input V and I   | ``cnt = w`` and ``cnt = w + 160`` with                     |
+|                 | ``w = floor(5p / 3)`` (six-phase) or ``w = floor(5p / 4)`` |
+|                 | (4+2), where ``p`` counts periods since reset modulo 32.   |
+|                 | The request due in the cycle reset is released is not      |
+|                 | issued.                                                    |
++-----------------+------------------------------------------------------------+
 
 Each rail requests its error slots in order. A slot is requested in the first
 cycle in which its start is at most ``ERR_ADV`` cycles ahead, with ``ERR_ADV``
@@ -248,28 +251,31 @@ The table below gives the effect of every interruption on a phase. Turning a
 gate off is always allowed at once. Turning a gate on requires the other gate
 to have been off for at least the effective dead time.
 
-==========================  =================================================
-Event                       Effect
-==========================  =================================================
-Cycle-by-cycle overcurrent  In DEAD_LH the phase returns to LS_ON once
-(``oc_cut``)                DT_HL has passed since HS last turned off, and
-                            until then it waits in DEAD_LH with HS off. In
-                            HS_ON the high side turns off at once and LS on
-                            follows one DT_HL later. In LS_ON after the
-                            cycle's LS-on edge, or in the cycle of the start
-                            decision (the cycle before the LS-off edge), the
-                            next cycle of the phase is skipped (LS stays on
-                            through it, no start pulse).
-All-off (rail fault)        Both gates of every phase of the rail go low at
-                            the clock edge after the one at which its cause
-                            latches in ``FAULTr``, and stay low. All-off wins
-                            over the crowbar.
-OV crowbar (rail fault)     HS_ON ends through DEAD_HL into LS_ON, DEAD_LH
-                            returns to LS_ON as on an overcurrent cut, and LS
-                            stays on with no latch and no new start until the
-                            fault is cleared.
-Reset                       Both gates of every phase go low asynchronously.
-==========================  =================================================
++----------------------------+---------------------------------------------------+
+| Event                      | Effect                                            |
++============================+===================================================+
+| Cycle-by-cycle overcurrent | In DEAD_LH the phase returns to LS_ON once        |
+| (``oc_cut``)               | DT_HL has passed since HS last turned off, and    |
+|                            | until then it waits in DEAD_LH with HS off. In    |
+|                            | HS_ON the high side turns off at once and LS on   |
+|                            | follows one DT_HL later. In LS_ON after the       |
+|                            | cycle's LS-on edge, or in the cycle of the start  |
+|                            | decision (the cycle before the LS-off edge), the  |
+|                            | next cycle of the phase is skipped (LS stays on   |
+|                            | through it, no start pulse).                      |
++----------------------------+---------------------------------------------------+
+| All-off (rail fault)       | Both gates of every phase of the rail go low at   |
+|                            | the clock edge after the one at which its cause   |
+|                            | latches in ``FAULTr``, and stay low. All-off wins |
+|                            | over the crowbar.                                 |
++----------------------------+---------------------------------------------------+
+| OV crowbar (rail fault)    | HS_ON ends through DEAD_HL into LS_ON, DEAD_LH    |
+|                            | returns to LS_ON as on an overcurrent cut, and LS |
+|                            | stays on with no latch and no new start until the |
+|                            | fault is cleared.                                 |
++----------------------------+---------------------------------------------------+
+| Reset                      | Both gates of every phase go low asynchronously.  |
++----------------------------+---------------------------------------------------+
 
 The pre-start phase-current sample answers a request ``IPH_LEAD`` cycles before
 the start. When it is above ``OC_LIMIT`` it arrives while the phase waits in
@@ -544,14 +550,15 @@ the top of the error window. It is never above the level in REGULATE, so a
 real overvoltage in soft start is still crowbarred. The table below gives the
 OV level for each case.
 
-=================================  ==========================================
-Rail and code                      OV when the output is above
-=================================  ==========================================
-REGULATE, or code at or above      code + ``OV_THR``
-``TARGET`` in SOFT_START
-SOFT_START, code below ``TARGET``  max(code + ``OV_THR``, ``TARGET``), at most
-                                   code + 254 mV
-=================================  ==========================================
++-----------------------------------+---------------------------------------------+
+| Rail and code                     | OV when the output is above                 |
++===================================+=============================================+
+| REGULATE, or code at or above     | code + ``OV_THR``                           |
+| ``TARGET`` in SOFT_START          |                                             |
++-----------------------------------+---------------------------------------------+
+| SOFT_START, code below ``TARGET`` | max(code + ``OV_THR``, ``TARGET``), at most |
+|                                   | code + 254 mV                               |
++-----------------------------------+---------------------------------------------+
 
 The rule allows a restart from below 0 V. When the gates of a crowbarred rail
 turn off, the current that the crowbar built returns through the high-side
@@ -1210,14 +1217,15 @@ The pool limit is set by the decision as below. ``PAIRS``, ``PAIRS_MAX`` and
 ``PAIRS`` and ``MAX_STEP`` with 0 acting as 1, and the step is the decision's
 own (``bvr_opt_step``). A ``PAIRS_MAX`` below ``PAIRS`` acts as ``PAIRS``.
 
-===================================================  ==========================
-Decision                                             Pool limit in pairs
-===================================================  ==========================
-Common mode with its step at or above ``MAX_STEP``   The larger of ``PAIRS``
-                                                     and ``PAIRS_MAX``
-Common mode below ``MAX_STEP``, and every trim       ``PAIRS``
-decision
-===================================================  ==========================
++----------------------------------------------------+-------------------------+
+| Decision                                           | Pool limit in pairs     |
++====================================================+=========================+
+| Common mode with its step at or above ``MAX_STEP`` | The larger of ``PAIRS`` |
+|                                                    | and ``PAIRS_MAX``       |
++----------------------------------------------------+-------------------------+
+| Common mode below ``MAX_STEP``, and every trim     | ``PAIRS``               |
+| decision                                           |                         |
++----------------------------------------------------+-------------------------+
 
 A step can lie above ``MAX_STEP`` only after ``MAX_STEP`` has been lowered.
 In a clean run a common-mode step at the maximum moves input power by several
@@ -1255,19 +1263,23 @@ below. Common-mode groups step up to ``MAX_STEP`` and trim groups up to
 ``TRIM_MAX_STEP`` (0 acting as 1 in both), and a trim group's first step is
 the smaller of ``START_STEP`` and ``TRIM_MAX_STEP``.
 
-============================================  =================================
-Decision                                      Step and setting
-============================================  =================================
-B better, same direction as the last accept   B becomes A, step doubles (up to
-                                              the group's maximum)
-B better, otherwise                           B becomes A
-A better                                      Direction reverses, step halves
-                                              (down to 1)
-Inconclusive, before the group's first        Step doubles (up to the group's
-reversal, step below the group's maximum      maximum)
-Inconclusive, after the first reversal or     Direction reverses, step halves
-at the group's maximum                        (down to 1)
-============================================  =================================
++---------------------------------------------+----------------------------------+
+| Decision                                    | Step and setting                 |
++=============================================+==================================+
+| B better, same direction as the last accept | B becomes A, step doubles (up to |
+|                                             | the group's maximum)             |
++---------------------------------------------+----------------------------------+
+| B better, otherwise                         | B becomes A                      |
++---------------------------------------------+----------------------------------+
+| A better                                    | Direction reverses, step halves  |
+|                                             | (down to 1)                      |
++---------------------------------------------+----------------------------------+
+| Inconclusive, before the group's first      | Step doubles (up to the group's  |
+| reversal, step below the group's maximum    | maximum)                         |
++---------------------------------------------+----------------------------------+
+| Inconclusive, after the first reversal or   | Direction reverses, step halves  |
+| at the group's maximum                      | (down to 1)                      |
++---------------------------------------------+----------------------------------+
 
 An inconclusive decision after the group's first reversal, or with the step
 already at the group's maximum, is a reversal in every respect, like A better.
@@ -1398,18 +1410,20 @@ stays for that one period. The following boundary also resets the group state
 of each rail. A start decided at the boundary at which the clear goes live is
 still issued 5 cycles later and aborted in the next cycle.
 
-==================================================  ===========================
-Event                                               Group state of the rail
-==================================================  ===========================
-``OPT_EN`` cleared, rail leaving REGULATE, or a     Reset (start step,
-band change of the rail                             direction shorter, common
-                                                    mode from HL, stall count
-                                                    and ``STALLED`` cleared)
-Shoot-through event that is not held (section 9),   Kept, so the next decision
-on any phase                                        runs the same group
-``DT_CMD`` or ``FLOOR`` write to a phase with an    Kept, so the next decision
-edge in the group, loaded at a boundary             runs the same group
-==================================================  ===========================
++---------------------------------------------------+----------------------------+
+| Event                                             | Group state of the rail    |
++===================================================+============================+
+| ``OPT_EN`` cleared, rail leaving REGULATE, or a   | Reset (start step,         |
+| band change of the rail                           | direction shorter, common  |
+|                                                   | mode from HL, stall count  |
+|                                                   | and ``STALLED`` cleared)   |
++---------------------------------------------------+----------------------------+
+| Shoot-through event that is not held (section 9), | Kept, so the next decision |
+| on any phase                                      | runs the same group        |
++---------------------------------------------------+----------------------------+
+| ``DT_CMD`` or ``FLOOR`` write to a phase with an  | Kept, so the next decision |
+| edge in the group, loaded at a boundary           | runs the same group        |
++---------------------------------------------------+----------------------------+
 
 A decision dropped by one of these events leaves the turn unchanged
 (section 11.1), adds nothing to ``DROPS`` and leaves the stall count unchanged.
@@ -1477,68 +1491,87 @@ the first cycle after the boundary at which it goes live.
 The table below gives the outcome wherever a software access and a hardware
 update, or two software requests, meet on one register or one boundary.
 
-================================  ============================================================
-Meeting                           Outcome
-================================  ============================================================
-``IRQ_STATUS`` clear and set      A write of one and a new event of the same bit in one cycle
-                                  leave the bit set.
-``STALLED`` held and a clear      A clear of ``IRQ_STATUS.STALLED`` while a rail stays stalled
-                                  leaves the bit clear until a ``STALLED`` bit rises again.
-``FAULTr`` clear and set          As for ``IRQ_STATUS``, the set wins.
-``CNT_CLEAR`` and a count         A clear and a counted event in one cycle leave the counter
-                                  at 1. ``OPT_DECISIONS`` is never cleared, so a decision or
-                                  a drop in that cycle is counted.
-Two shadow writes                 The later of two writes in one period goes live.
-Write in the boundary cycle       The write goes live at the following boundary, and
-                                  ``UPDATE_PENDING`` stays set until then.
-``DT_CMD`` across a boundary      A value written before a boundary is loaded there, and a
-                                  second value completing in the boundary cycle is loaded at
-                                  the next boundary.
-``COMMIT`` while pending          A second commit before the boundary is absorbed, and one
-                                  copy is armed at the boundary.
-``COMMIT`` while arming or armed  A commit completing in the cycle that arms a pending commit,
-                                  or later up to the copy, is ignored. Section 6.3 gives the
-                                  cycle after the copy. The copy takes the shadow bank as it
-                                  stands at the copy.
-Coefficient write and commit      A coefficient written while a commit is pending or armed is
-                                  copied if it lands before the copy (section 6.3).
-``IRQ_ENABLE`` write and a set    An enable written in the cycle its status bit is set raises
-                                  the interrupt output in the next cycle.
-Store loads at one boundary       ``DT_CMD`` and ``FLOOR`` writes meeting an optimizer move or
-                                  a band load follow the order of section 9.
-``FLOOR`` write and raise         The floor of each backed-off edge becomes the larger of the
-                                  written value (saturated at 205) and the value its flagged
-                                  cycle ran with plus ``BACKOFF`` (section 9). The live value
-                                  is clamped to the written floor, backed off by ``BACKOFF``
-                                  and clamped to the new floor.
-``PE_VAR_INIT``, ``V`` and        The two never fall in one cycle. The reload acts in the first
-``V_D``                           cycle after a boundary, and a clean group updates ``V``, and
-                                  a clean pair ``V_D``, at its group result (section 14). A
-                                  reload that goes live at the boundary that ends W4 is the
-                                  old value of the update.
-``DT_CMD`` or ``FLOOR`` and a     A write loaded at a boundary while a decision runs drops the
-decision                          decision when its phase has an edge in the group, and the
-                                  write wins over the restore of A at that boundary (section
-                                  9 order). A write to another phase flags the running group,
-                                  which is run again.
-``OPT_EN`` and a group result     ``OPT_EN`` cleared at the boundary that ends W4 aborts the
-                                  group in the next cycle, and no result follows.
-``OPT_POOL`` and a decision       ``PAIRS`` and ``PAIRS_MAX`` are read in the result cycle
-                                  that completes a pair, so a value lowered below the pairs
-                                  already run ends the decision at its next pair. ``RERUNS``
-                                  is read in each flagged result cycle, so a value lowered to
-                                  the reruns already run drops the decision at its next flag.
-                                  ``TRIM_MAX_STEP`` is read when a decision ends and at the
-                                  first step of a trim group.
-``PE_CONTRAST`` and a group       A value that goes live at or before the boundary that ends W4
-                                  applies to that group.
-``PE_PAIR`` and a pair            ``PAIR_LIMIT`` and ``OFFS_SHIFT`` are read in the result
-                                  cycle of the pair's order-1 group, so a value that goes live
-                                  at or before the boundary that ends its W4 applies to the
-                                  pair test and the learning step of that pair.
-Start marked first and ``S``      The accept clears ``S`` and ``n`` in the cycle after it, so a
-                                  ``PE_SUM`` read with that cycle as setup cycle returns 0.
-================================  ============================================================
++----------------------------------+---------------------------------------------------------------+
+| Meeting                          | Outcome                                                       |
++==================================+===============================================================+
+| ``IRQ_STATUS`` clear and set     | A write of one and a new event of the same bit in one cycle   |
+|                                  | leave the bit set.                                            |
++----------------------------------+---------------------------------------------------------------+
+| ``STALLED`` held and a clear     | A clear of ``IRQ_STATUS.STALLED`` while a rail stays stalled  |
+|                                  | leaves the bit clear until a ``STALLED`` bit rises again.     |
++----------------------------------+---------------------------------------------------------------+
+| ``FAULTr`` clear and set         | As for ``IRQ_STATUS``, the set wins.                          |
++----------------------------------+---------------------------------------------------------------+
+| ``CNT_CLEAR`` and a count        | A clear and a counted event in one cycle leave the counter    |
+|                                  | at 1. ``OPT_DECISIONS`` is never cleared, so a decision or    |
+|                                  | a drop in that cycle is counted.                              |
++----------------------------------+---------------------------------------------------------------+
+| Two shadow writes                | The later of two writes in one period goes live.              |
++----------------------------------+---------------------------------------------------------------+
+| Write in the boundary cycle      | The write goes live at the following boundary, and            |
+|                                  | ``UPDATE_PENDING`` stays set until then.                      |
++----------------------------------+---------------------------------------------------------------+
+| ``DT_CMD`` across a boundary     | A value written before a boundary is loaded there, and a      |
+|                                  | second value completing in the boundary cycle is loaded at    |
+|                                  | the next boundary.                                            |
++----------------------------------+---------------------------------------------------------------+
+| ``COMMIT`` while pending         | A second commit before the boundary is absorbed, and one      |
+|                                  | copy is armed at the boundary.                                |
++----------------------------------+---------------------------------------------------------------+
+| ``COMMIT`` while arming or armed | A commit completing in the cycle that arms a pending commit,  |
+|                                  | or later up to the copy, is ignored. Section 6.3 gives the    |
+|                                  | cycle after the copy. The copy takes the shadow bank as it    |
+|                                  | stands at the copy.                                           |
++----------------------------------+---------------------------------------------------------------+
+| Coefficient write and commit     | A coefficient written while a commit is pending or armed is   |
+|                                  | copied if it lands before the copy (section 6.3).             |
++----------------------------------+---------------------------------------------------------------+
+| ``IRQ_ENABLE`` write and a set   | An enable written in the cycle its status bit is set raises   |
+|                                  | the interrupt output in the next cycle.                       |
++----------------------------------+---------------------------------------------------------------+
+| Store loads at one boundary      | ``DT_CMD`` and ``FLOOR`` writes meeting an optimizer move or  |
+|                                  | a band load follow the order of section 9.                    |
++----------------------------------+---------------------------------------------------------------+
+| ``FLOOR`` write and raise        | The floor of each backed-off edge becomes the larger of the   |
+|                                  | written value (saturated at 205) and the value its flagged    |
+|                                  | cycle ran with plus ``BACKOFF`` (section 9). The live value   |
+|                                  | is clamped to the written floor, backed off by ``BACKOFF``    |
+|                                  | and clamped to the new floor.                                 |
++----------------------------------+---------------------------------------------------------------+
+| ``PE_VAR_INIT``, ``V`` and       | The two never fall in one cycle. The reload acts in the first |
+| ``V_D``                          | cycle after a boundary, and a clean group updates ``V``, and  |
+|                                  | a clean pair ``V_D``, at its group result (section 14). A     |
+|                                  | reload that goes live at the boundary that ends W4 is the     |
+|                                  | old value of the update.                                      |
++----------------------------------+---------------------------------------------------------------+
+| ``DT_CMD`` or ``FLOOR`` and a    | A write loaded at a boundary while a decision runs drops the  |
+| decision                         | decision when its phase has an edge in the group, and the     |
+|                                  | write wins over the restore of A at that boundary (section    |
+|                                  | 9 order). A write to another phase flags the running group,   |
+|                                  | which is run again.                                           |
++----------------------------------+---------------------------------------------------------------+
+| ``OPT_EN`` and a group result    | ``OPT_EN`` cleared at the boundary that ends W4 aborts the    |
+|                                  | group in the next cycle, and no result follows.               |
++----------------------------------+---------------------------------------------------------------+
+| ``OPT_POOL`` and a decision      | ``PAIRS`` and ``PAIRS_MAX`` are read in the result cycle      |
+|                                  | that completes a pair, so a value lowered below the pairs     |
+|                                  | already run ends the decision at its next pair. ``RERUNS``    |
+|                                  | is read in each flagged result cycle, so a value lowered to   |
+|                                  | the reruns already run drops the decision at its next flag.   |
+|                                  | ``TRIM_MAX_STEP`` is read when a decision ends and at the     |
+|                                  | first step of a trim group.                                   |
++----------------------------------+---------------------------------------------------------------+
+| ``PE_CONTRAST`` and a group      | A value that goes live at or before the boundary that ends W4 |
+|                                  | applies to that group.                                        |
++----------------------------------+---------------------------------------------------------------+
+| ``PE_PAIR`` and a pair           | ``PAIR_LIMIT`` and ``OFFS_SHIFT`` are read in the result      |
+|                                  | cycle of the pair's order-1 group, so a value that goes live  |
+|                                  | at or before the boundary that ends its W4 applies to the     |
+|                                  | pair test and the learning step of that pair.                 |
++----------------------------------+---------------------------------------------------------------+
+| Start marked first and ``S``     | The accept clears ``S`` and ``n`` in the cycle after it, so a |
+|                                  | ``PE_SUM`` read with that cycle as setup cycle returns 0.     |
++----------------------------------+---------------------------------------------------------------+
 
 12.3 Map
 --------

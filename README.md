@@ -553,9 +553,6 @@ Other open points:
 - The estimator's Python model sets the hold from rejects at the window
   report, while the design sets it as the count crosses `REJ_LIMIT`. No
   unit case tells the two apart.
-- In the Interface Specification, simple tables whose first-column label
-  runs onto a second line (such as "Phase current, pre-start" in
-  section 2.3) render that line as a row of its own in HTML.
 - Release 1.0 is not declared. The layouts, `make long` on the present
   design, the blocked restart after a deep-ring clear and the other failures
   above stand in its way.
