@@ -239,8 +239,8 @@ coefficient bank). Each names the test that measured it.
 | Same step with three phases (documented check) | none | 24.6 mV droop, 67.4 mV overshoot | `6p shed_step` |
 | Steady regulation at 0.6, 0.8 and 1.0 V, 0 to 90 A | +-10 mV | passes | `6p regulate_600`, `_800`, `_1000` |
 | Light-load duty movement from slot to slot, 0.1 A and 2 A | at most 8 cycles | 6.1 and 6.9 cycles (high-side pulse), spread 10.3 and 11.6 cycles | `6p duty_steady` |
-| Input power above the grid minimum at 20 A over the 20 ms after convergence | within 0.2% within 1.5 s | 0.098%, converged 62.0 ms after `OPT_EN` (18 decisions) | `6p opt_conv_20a` seed 61 |
-| Same at 60 A | within 0.2% within 1.5 s | 0.123%, converged 88.6 ms after `OPT_EN` (22 decisions) | `6p opt_conv_60a` seed 62 |
+| Input power above the grid minimum at 20 A over the 20 ms after convergence | within 0.2% within 1.5 s | 0.119%, converged 130.6 ms after `OPT_EN` (30 decisions by the end of the hold) | `6p opt_conv_20a` seed 61 |
+| Same at 60 A | within 0.2% within 1.5 s | 0.123%, converged 88.6 ms after `OPT_EN` (22 decisions by the end of the hold) | `6p opt_conv_60a` seed 62 |
 | Optimizer reference model against the starts and their side band, lead-ins, flags, pair tests, pooled sums, verdicts, status registers and dead times at the gates, runs above | no mismatch | 0 mismatches (60 A: 89 groups, 44 pairs, 1,127,808 edge periods) | `6p opt_conv_20a`, `_60a` (`+OPT_REF`) |
 | Steady load, 64-tick common-mode steps from the reset offset coefficients | no pair flagged | 0 of 4 pairs flagged at 20 A and at 60 A, largest pair residual 62 mW against the 250 mW limit | `6p opt_pair_steady_20a`, `_60a` |
 | Every pair flagged by a persistent load disturbance | STALLED sets, CONVERGED does not, no dead time moves | STALLED after 2 drops at the rerun limit, 4 of 4 pairs flagged, no decision, `IRQ_STATUS.STALLED` set, cleared by the next decision once the load is steady | `6p opt_stalled` |
@@ -265,18 +265,19 @@ of every edge over 10 to 205 ticks. The excess is therefore a model figure.
 A rail reports converged once both common-mode groups have converged, and
 per-phase trim then runs as tracking.
 
-The runs of `make long` below were made once, outside CI. `4p2 opt_conv_two`
-ran on the present design. The others ran on an earlier design with the
-pooled decisions but without the pair test, the pair variance, the rerun
-limit, the longer pool, the held-B flag and the skipped late start, and were
-not rerun. The 1.5 s runs were not run on the pooled decisions.
+The runs of `make long` below were made once, outside CI, and none of them
+on the present design. `4p2 opt_conv_two` ran on the design before the present
+error requests and estimator abort handling. The others ran on an earlier
+design with the pooled decisions but without the pair test, the pair
+variance, the rerun limit, the longer pool, the held-B flag and the skipped
+late start. The 1.5 s runs were not run on the pooled decisions.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
 | Converged power against an undisturbed run at 20 A, each disturbance alone | worse by under 0.3% | outliers -0.00%, stuck input ADC -0.03%, 150 mV ripple +0.15%, ripple locked to the group length -0.01%, load ramp -0.06%, load toggle +0.45% | `6p dist_long_outliers`, `_stuck_iin`, `_ripple`, `_ripple_locked`, `_ramp`, `_toggle` |
 | Same with outliers, stuck ADC, toggle and ripple combined | worse by under 0.3% | -0.07% | `6p dist_long_combined` |
 | Dead time below its floor, decision on a flagged group, in the seven runs above | never | never | `6p dist_long_*` |
-| Both rails optimized (A at 20 A, B at 10 A), input power over the 20 ms after both converged, present design | within 0.2% | rail A converged at 127.2 ms (31 decisions), rail B at 179.7 ms (42 in all), 0.133%, 0 flagged groups, 0 model mismatches | `4p2 opt_conv_two` |
+| Both rails optimized (A at 20 A, B at 10 A), input power over the 20 ms after both converged | within 0.2% | rail A converged at 127.2 ms (31 decisions), rail B at 179.7 ms (42 in all), 0.133%, 0 flagged groups, 0 model mismatches | `4p2 opt_conv_two` |
 
 ### 6.2 4+2 build
 
@@ -292,16 +293,16 @@ checks.
 | Rail A step, four phases, 10 to 30 A at 0.8 V | none | 18.1 mV droop, 18.2 mV overshoot | `4p2 load_step_a` |
 | Rail B step, two phases, 5 to 15 A at 0.8 V | none | 15.7 mV droop, 15.4 mV overshoot | `4p2 load_step_b` |
 | Steady rail during the other rail's step | +-10 mV | within 1.6 mV | `4p2 load_step_a`, `_b` |
-| Rail left regulating during a fault on the other rail | +-10 mV | 0.7989 to 0.7999 V and 0.9986 to 1.0006 V | `4p2 fault_one_rail` |
+| Rail left regulating during a fault on the other rail | +-10 mV | 0.7989 to 0.8004 V and 0.9986 to 1.0008 V | `4p2 fault_one_rail` |
 | Light-load duty movement from slot to slot, 0.1 A and 2 A, rail A and rail B | at most 8 cycles | 4.2 cycles (rail A), 3.4 cycles (rail B) | `4p2 duty_steady_a`, `_b` |
 | Start into a charged 0.8 V output at 10 A per phase, each rail, other rail regulating | no fault, no cut, within 30 mV from REGULATE | rail A 0.6843 V lowest, then 0.7946 to 0.8236 V, rail B 0.7109 V, then 0.7940 to 0.8160 V, no cut | `4p2 start_heavy_charged_a`, `_b` |
-| Restart after an OV crowbar, cleared as the output crosses 10 mV (it rings below 0 V), each rail | no fault, within 30 mV from REGULATE | rail A -0.108 to 0.801 V, rail B -0.146 to 1.001 V, OV margin 136 and 106 mV in soft start | `4p2 ov_restart_a_discharged`, `_b_discharged`, `cover_faults_b` |
+| Restart after an OV crowbar, cleared as the output crosses 10 mV (it rings below 0 V), each rail | no fault, within 30 mV from REGULATE | rail A -0.108 to 0.801 V, rail B -0.146 to 1.001 V, OV margin 100 mV on each rail | `4p2 ov_restart_a_discharged`, `_b_discharged`, `cover_faults_b` |
 | Restart after an OV crowbar into a charged output, each rail | as above | rail A 0.777 to 0.801 V, rail B 0.799 to 0.890 V, OV margin 88 and 66 mV | `4p2 ov_restart_a_charged`, `_b_charged` |
 | Output lifted 150 mV above the target while rail B ramps at 600 mV | OV crowbar | crowbarred | `4p2 ov_soft_start_b` |
 | Both rails just under a per-rail load-contrast limit with the same sign | group flagged | flagged | `4p2 opt_contrast_two` |
 | Shoot-through on a rail-B phase while a rail-A group has B applied | both edges of the phase backed off | 60 to 68 ticks with both floors, group discarded | `4p2 opt_shoot_rail_b` |
 | Scaled error with one phase, rail A and rail B | K = 21 and 11 | exact | `4p2 scale_one` |
-| Rail A converging with rail B off (DR-03) | no window flagged by rail B | converged 75.0 ms after `OPT_EN` (23 decisions), 0.108% over the hold, 0 flagged windows | `4p2 opt_rail_b_off` |
+| Rail A converging with rail B off (DR-03) | no window flagged by rail B | converged 89.6 ms after `OPT_EN` (18 decisions, 22 by the end of the hold), 0.142% over the hold, 0 flagged windows | `4p2 opt_rail_b_off` |
 
 ### 6.3 Compensator reset banks
 
@@ -328,23 +329,24 @@ ASAP7 against a 3.125 ns clock, with an ideal clock and no wire parasitics,
 on the present RTL. Reset recovery and removal are not timed before
 placement, because the synchronized reset net is unbuffered until then. The
 flow flattens each build, so its report gives no breakdown by unit. The worst
-setup slack is that of the pin-to-pin checks that hold each phase's gate and
-fine-code pins within 85 ps of each other (Interface Specification,
-section 2.2). The worst register-to-register path keeps 1,309.5 ps (six-phase)
-and 1,216.8 ps (4+2), and the worst path from an input 919.4 ps and 908.0 ps.
-The pin spread is the widest of the six phases, without a clock tree or wires.
+setup slack is that of the 85 ps pin-to-pin checks that keep each phase's
+gate and fine-code pins inside the one-tick budget of the Interface
+Specification, section 2.2. The worst register-to-register path keeps
+1,309.5 ps (six-phase) and 1,216.8 ps (4+2), and the worst path from an input
+919.4 ps and 908.0 ps. The pin spread is the widest of the six phases,
+without a clock tree or wires.
 
 | Build | Cells | Flops | Area | Worst setup slack | Total negative slack | Pin spread |
 |---|---|---|---|---|---|---|
 | `bvr_vrc_6p` | 90,986 | 11,225 | 12,387 um2 | +38.4 ps | 0 ps | 46.6 ps |
 | `bvr_vrc_4p2` | 102,964 | 12,791 | 14,043 um2 | +32.8 ps | 0 ps | 52.2 ps |
 
-`python3 syn/breakdown.py 6p` (or `4p2`) gives the
-breakdown by unit below, measured before the DPWM's error requests and the
-estimator's abort handling took their present form. It runs Yosys with the flow's
-synthesis steps and the ASAP7 slow-corner liberty but keeps the hierarchy, so
-nothing is shared or removed across unit boundaries and its totals (about
-106,000 and 122,000 cells) sit above those of `make synth`. It takes 10 to 25
+`python3 syn/breakdown.py 6p` (or `4p2`) gives the breakdown by unit below,
+measured before the DPWM's error requests and the estimator's abort handling
+took their present form. It runs Yosys with the flow's synthesis steps and
+the ASAP7 slow-corner liberty but keeps the hierarchy, so nothing is shared
+or removed across unit boundaries and its totals (about 106,000 and 122,000
+cells) sit above those of `make synth`. It takes 10 to 25
 minutes per build and is not part of CI.
 
 | Unit | 6p cells / flops | 4p2 cells / flops | Largest parts |
@@ -385,8 +387,7 @@ ports on the pins of the chip, and these units have none.
 The table below gives the worst arrival spread of each phase's gate and
 fine-code pins in the two `bvr_dpwm` layouts, in ps, against the one-tick
 budget of 97.66 ps. The worst setup slack at WC of both layouts is that of
-the pin-to-pin checks. A layout of the six-phase DPWM without pin groups
-had spread 98.9 ps at WC on phase 1.
+the pin-to-pin checks.
 
 | Build | Corner | Phase 0 | Phase 1 | Phase 2 | Phase 3 | Phase 4 | Phase 5 |
 |---|---|---|---|---|---|---|---|
@@ -413,10 +414,10 @@ The figures below were measured by `make gls` on the netlists of
 
 The figures below come from one run of `.ci/run` from a clean clone with an
 empty HOME on this 8-core machine (`JOBS` 8), while three unit layouts and a
-synthesis shared it. It passed: `lint` 12 s, `elab` 15 s, `make test`
-2,876 s (289 tests, 284 passed and the five listed known failures matched
-their entries), `make mutants` 233 s, `make coverage` 5 s and `make formal`
-81 s. The builds and runs of `make test` add up to 19,579 s under that load.
+synthesis shared it. It passed in about 3,220 s: `lint` 12 s, `elab` 15 s,
+`make test` 2,876 s (289 tests, 284 passed and the five listed known failures
+matched their entries), `make mutants` 233 s, `make coverage` 5 s and
+`make formal` 81 s. The builds and runs of `make test` add up to 19,579 s under that load.
 
 | Check | Figure | Target |
 |---|---|---|
@@ -431,8 +432,8 @@ their entries), `make mutants` 233 s, `make coverage` 5 s and `make formal`
 ## 7 Known Issues
 
 The tests named below fail and are listed in `dv/tests/known_failures.txt`,
-so that `make test` and `make long` report them without failing. Each line
-gives the reason.
+so that `make test` and `make long` report them without failing as long as
+each fails as its entries expect (section 5.2). Each line gives the reason.
 
 - `6p opt_load_ramp` fails. The pair that spans the turnaround of a 1 A per
   window load ramp has a pair contrast, less the learned reading offset, of
@@ -440,15 +441,11 @@ gives the reason.
   and the decision accepts B with a dP residue of -6.0 sigma.
 - `6p opt_load_ripple` fails. A +-0.1 A load ripple at 420 Hz on 20 A flags
   no pair (97 mW against 250 mW). The reading offset that the pair limit must
-  clear is far from linear in the dead time (at 20 A it changes sign between
-  neighbouring LH steps), so one coefficient per rail and edge type leaves a
-  residual of up to 160 mW on steady-load pairs, and the limit cannot be set
-  below it. Most of the offset comes from requesting the mid-pulse sample in
-  whole cycles: the reading follows the fine part of the pulse midpoint as a
-  saw-tooth of 60 to 80 mW per group. A request dithered over 32 periods
-  removes it in a replay of the plant's inductor current (under 10 mW left
-  on steady pairs), and a prototype with a 60 mW limit passed this test and
-  flagged the turnaround pair of `6p opt_load_ramp`. It is not built.
+  clear is far from linear in the dead time, so one coefficient per rail and
+  edge type leaves a residual of up to 160 mW on steady-load pairs, and the
+  limit cannot be set below it. A mid-pulse request dithered over 32 periods
+  would remove most of the offset and is not built (Design Review Findings,
+  DR-35).
 - `6p dist_long_toggle` (`make long`) was not run on the pair test, rerun
   limit, pair variance and longer pool. Its last run, on the pooled decisions
   alone, ended 0.45% above the undisturbed baseline against 0.3%.
@@ -457,23 +454,31 @@ gives the reason.
   the grid minimum against 0.2%.
 - `6p race_var_init` cannot occur. The `PE_VAR_INIT` reload acts in the first
   cycle after a boundary and a clean pair updates `V` 72 cycles after one.
+- `6p ov_ring_deep_clear` and `4p2 ov_ring_deep_clear_b` fail, and the
+  rail cannot restart in that case. After an OV crowbar the low sides stay on
+  past the output's zero crossing, so the output rings below 0 V. An OV fault
+  cleared at the bottom of the ring leaves the output at -0.93 V (six-phase,
+  crowbar from 1.0 V) or -1.11 V (rail B, crowbar from 1.2 V). Every error
+  sample then reads full scale at a code of 0, so the start condition of the
+  Interface Specification, section 8.2, never holds, and the plant's constant
+  0.1 A load keeps the output below -0.3 V. The rail stays off with no fault
+  and no status that shows why. Ending the crowbar at the output's zero
+  crossing, or allowing a start from a full-scale sample at a code of 0,
+  would remove it. Neither is built. The four- and two-phase banks reach 117
+  and 122 of the 127-code window in the generator's model of a restart from
+  -150 mV.
 
 Other open points:
 
-- `make long` was run on the present design for `4p2 opt_conv_two` only
-  (section 6.1), so the 1.5 s targets, the seven disturbance runs, the four
-  off-window-rate runs of the pair variance and the `TRIM_SETTLED` seed have
-  no figure on it. The two 1.5 s runs were started on this RTL less the
-  register block's shared FLOOR saturation and had not finished after two
-  hours of CPU time each, against about 100 minutes on a quiet machine
-  before. `6p dist_long_toggle` had not finished either. The other figures
-  of section 6.1 from `make long` are from an earlier design.
-- `6p dist_long_combined` failed a check of its disturbance watch, which saw
-  a group result 264 periods after the group began. The watch placed a group
-  at its first B move, which comes 792 periods in when B is withheld at W1's
-  settle. Behind it was a data-corruption bug, since fixed: a group whose B
-  the optimizer's hold withheld after a flag in the lead-in was reported clean
-  and entered the pooled sum (`6p opt_lead_hold`). The long run was not rerun.
+- `make long` has not been run on the present design, so the 1.5 s targets,
+  the seven disturbance runs, the four off-window-rate runs of the pair
+  variance and the `TRIM_SETTLED` seed have no figure on it. The figures of
+  section 6.1 from `make long` are from earlier designs.
+- `6p dist_long_combined` has no passing run. Its last run, on an earlier
+  design, stopped on a check of its disturbance watch when a group whose B
+  the optimizer's hold withheld was reported clean. The design and the watch
+  now handle that case (Design Review Findings, DR-40, and `6p
+  opt_lead_hold`).
 - The pair limit's reset value (250 mW) and the offset coefficients' reset
   values (-268 and 490 in 1/256 of 0.1 mW per tick) come from 142 recorded
   pairs of four convergence runs. Learning halves the coefficient error in
@@ -489,21 +494,9 @@ Other open points:
   the high-side pulse of the delayed cycle. The overcurrent skip that shares
   the skipped cycle is not reached, because the current sample before a
   start always answers in the high-side pulse with the present lead (24
-  cycles) and converter latency (16 cycles at most). A phase-set change in mid-period, which the design never makes, is
-  off 360/N until the next boundary.
-- `6p ov_ring_deep_clear` and `4p2 ov_ring_deep_clear_b` fail, and the
-  rail cannot restart in that case. After an OV crowbar the low sides stay on
-  past the output's zero crossing, so the output rings below 0 V. An OV fault
-  cleared at the bottom of the ring leaves the output at -0.93 V (six-phase,
-  crowbar from 1.0 V) or -1.11 V (rail B, crowbar from 1.2 V). Every error
-  sample then reads full scale at a code of 0, so the start condition of the
-  Interface Specification, section 8.2, never holds, and the plant's constant
-  0.1 A load keeps the output below -0.3 V. The rail stays off with no fault
-  and no status that shows why. Ending the crowbar at the output's zero
-  crossing, or allowing a start from a full-scale sample at a code of 0,
-  would remove it. Neither is built. The four- and two-phase banks reach 117
-  and 122 of the 127-code window in the generator's model of a restart from
-  -150 mV.
+  cycles) and converter latency (16 cycles at most). A phase-set change in
+  mid-period, which the design never makes, is off 360/N until the next
+  boundary.
 - Started into 60 A from a charged 0.8 V output, the output still falls to
   0.668 V in soft start, which runs at one eighth of the error gain.
 - The frozen-converter check keeps its averaged duty movement and holds for
@@ -514,14 +507,11 @@ Other open points:
   among them, have not finished on the present RTL. The six-phase
   `bvr_pwrest` layout took about two and a half hours here while other work
   shared the machine.
-- The cell count of `make synth` (90,986 and 102,964) is far above the
-  planning estimate of 30,000 to 40,000. Section 6.4 gives the breakdown by
-  unit. The register block's flops are configuration bits that need their
-  read-back and live copies, and the counters are no wider than their
-  limits. Sharing the FLOOR write saturation saved about 200 cells per build.
-  Merging the estimator's staging copies (about 80 flops) and sharing its
-  two variance shifters (about 250 cells) depend on the order of its steps,
-  and were not made because no equivalence proof could show them.
+- The cell count of `make synth` is far above the planning estimate of
+  30,000 to 40,000, for the reasons given with the breakdown by unit in
+  section 6.4. Merging the estimator's staging copies (about 80 flops) and
+  sharing its two variance shifters (about 250 cells) depend on the order of
+  its steps, and were not made because no equivalence proof could show them.
 - The Verilator gate-level run uses behavioral flop models
   (`dv/tb/gls_flops.v`), because Verilator 5.052 races the ASAP7 sequential
   UDP tables. The Icarus run uses the PDK's own models.
@@ -529,10 +519,7 @@ Other open points:
 - The 4+2 race tests cover the front-end registers and rail B's `VSET`,
   `SHED` and commit (`4p2 race_vset_b`, `race_shed_b`, `race_commit_b`), not
   rail A's.
-- CI misses its half-hour aim. On eight cores shared with three layouts the
-  whole run took about 3,220 s (section 6.6), of which `make test` took
-  2,876 s. An earlier run pinned to two cores (`JOBS=2`) had finished 116 of
-  263 tests of `make test` after 90 minutes. The four runs over 1,000 s
+- CI misses its half-hour aim (section 6.6). The four runs over 1,000 s
   (`6p opt_conv_20a`, `opt_conv_60a`, `4p2 opt_rail_b_off`,
   `opt_rail_b_fault`) set the longest path.
 - The gate-pin spread holds with little margin. Each gate pin leaves its
@@ -540,7 +527,7 @@ Other open points:
   feed the edge scheduler and the ASAP7 flop with asynchronous reset has only
   an inverted output, so before layout the gate pins switch about 106 ps
   after their fine codes. The layout's timing repair pulls them within the
-  85 ps pin-to-pin checks, which leave +4.8 and +5.8 ps at WC (section 6.4).
+  85 ps pin-to-pin checks with a few ps to spare at WC (section 6.4).
   Only the setup form of these checks can be used, so the repair can speed up
   a late pin but never delay an early one. A flop per gate pin that drives
   only the pin would remove the gap and is not built. The 5 fF load also
