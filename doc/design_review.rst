@@ -51,7 +51,7 @@ The table below lists the findings.
        fault for the whole window adds no flag through its error, state,
        phase count, band or set point, and gets no optimizer turn.
      - ``4p2 opt_rail_b_off`` and ``4p2 opt_rail_b_fault`` (rail A converges
-       in 18 decisions with no flagged window and rail B gets no turn),
+       with no flagged window and rail B gets no turn),
        ``unit-pwrest pwrest_rails``, ``unit-dtopt dtopt_rails``
    * - DR-04
      - An APB read in the first cycle after reset release falls inside the
@@ -86,8 +86,7 @@ The table below lists the findings.
        Sample instants walk across one phase slot over 32 periods.
      - ``6p dr07_walk``, ``unit-dpwm dpwm_vi_walk``, and ``6p opt_conv_20a``
        and ``6p opt_conv_60a``, which compare the input power held after
-       convergence with the plant's minimum over the dead-time grid. These
-       two do not yet meet the target (see the README known issues).
+       convergence with the plant's minimum over the dead-time grid.
    * - DR-08
      - A coefficient commit between the partial sum and the next fast path
        mixes two banks in one update.
@@ -122,8 +121,8 @@ The table below lists the findings.
      - Medium
      - Inconclusive verdicts double the step until the first reversal
        (DR-27). R counts from the first reversal.
-     - ``unit-dtopt dtopt_double``, ``6p opt_conv_20a`` (seeds 61, 63 and 65
-       in CI, 67 and 69 under ``make long``)
+     - ``unit-dtopt dtopt_double``, ``6p opt_conv_20a`` (seed 61 in CI, 63,
+       65, 67 and 69 under ``make long``)
    * - DR-13
      - Short CI windows change the statistics, and 1.5 s runs do not fit CI.
      - Medium
@@ -152,12 +151,13 @@ The table below lists the findings.
      - ``6p short_soft_start`` (peak phase current within 20% of the limit),
        ``unit-dpwm dpwm_oc_cut``
 
-2. Findings From Simulation
-===========================
+2. Findings After Integration
+=============================
 
-The closed-loop runs against the plant found the cases below after the units
-were integrated. Each changed the design and is covered as listed in the table
-that follows.
+The cases below were found after the units were integrated, most of them in
+closed-loop runs against the plant and the rest in proofs, directed tests and
+a check of the pin constraints. Each changed the design or its constraints and
+is covered as listed in the table that follows.
 
 .. list-table::
    :header-rows: 1
@@ -293,10 +293,8 @@ that follows.
        the six-phase reset bank the output stays within 30 mV from REGULATE
        on. Soft start runs at reduced gain, so the output still falls to
        0.668 V before REGULATE, and that remains open.
-     - ``6p start_heavy_charged`` (0.6678 V lowest before REGULATE,
-       0.7965 to 0.8267 V from REGULATE, no cut),
-       ``4p2 start_heavy_charged_a`` (0.6805 V, then 0.7942 to 0.8232 V)
-       and ``_b`` (0.7152 V, then 0.7929 to 0.8175 V),
+     - ``6p start_heavy_charged``, ``4p2 start_heavy_charged_a`` and ``_b``
+       (within 30 mV from REGULATE, no cut),
        ``unit-seqopt seq_exit``, ``unit-seqopt seq_track``,
        and the light-load starts ``6p restart_800``,
        ``6p precharge_500_800``, ``6p precharge_1000_600``,
@@ -334,8 +332,7 @@ that follows.
      - ``unit-dpwm dpwm_offset_late`` (six transitions at high duty, both
        builds), ``unit-dpwm dpwm_shed``, the offset checker's
        ``first_start_on_offset`` in every top-level test, proofs ``gate``,
-       ``dead_time_*``, ``offset_*`` and ``offset_bound_*`` (unbounded,
-       induction depth 4)
+       ``dead_time_*``, ``offset_*`` and ``offset_bound_*`` (all unbounded)
    * - DR-42
      - Rail B restarted after its OV crowbar latched OV again in soft start.
        The crowbar leaves negative current in the inductors, the output
@@ -403,10 +400,11 @@ that follows.
        and fine-code pins, pin-to-pin checks of 85 ps inside each phase, one
        pin group per phase, and a spread budget under one tick at WC and BC
        (Interface Specification, section 2.2), reported per phase by
-       ``make synth`` and ``make pnr``.
-     - ``make synth`` (46.6 and 52.2 ps with an ideal clock), ``make pnr``
-       of ``bvr_dpwm`` in both builds (at most 87.6 ps at WC and 38.4 ps at
-       BC). Without the pin groups one phase spread 98.9 ps at WC.
+       ``make synth`` and ``make pnr``. The pin groups are needed, because a
+       six-phase DPWM layout without them spread 98.9 ps at WC.
+     - ``make synth`` of both builds, with an ideal clock, and ``make pnr``
+       of ``bvr_dpwm`` in both builds, each failing on a phase that spreads
+       one tick or more
 
 3. Second Review
 ================
@@ -581,8 +579,7 @@ caused by a group's own B setting could repeat on every rerun. A pair load
 test against the difference of the two contrasts, a rerun limit that only
 drops and moves on, and a longer pool for every decision at its largest step
 were proposed and reviewed, and the review broke them as below. The fixes are
-in the Interface Specification, sections 10 and 11. The state column of each
-row says what the last runs showed.
+in the Interface Specification, sections 10 and 11.
 
 .. list-table::
    :header-rows: 1
