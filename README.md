@@ -346,8 +346,8 @@ measured before the DPWM's error requests and the estimator's abort handling
 took their present form. It runs Yosys with the flow's synthesis steps and
 the ASAP7 slow-corner liberty but keeps the hierarchy, so nothing is shared
 or removed across unit boundaries and its totals (about 106,000 and 122,000
-cells) sit above those of `make synth`. It takes 10 to 25
-minutes per build and is not part of CI.
+cells) sit above those of `make synth`. It takes 10 to 25 minutes per build
+and is not part of CI.
 
 | Unit | 6p cells / flops | 4p2 cells / flops | Largest parts |
 |---|---|---|---|
@@ -417,7 +417,8 @@ empty HOME on this 8-core machine (`JOBS` 8), while three unit layouts and a
 synthesis shared it. It passed in about 3,220 s: `lint` 12 s, `elab` 15 s,
 `make test` 2,876 s (289 tests, 284 passed and the five listed known failures
 matched their entries), `make mutants` 233 s, `make coverage` 5 s and
-`make formal` 81 s. The builds and runs of `make test` add up to 19,579 s under that load.
+`make formal` 81 s. The builds and runs of `make test` add up to 19,579 s
+under that load.
 
 | Check | Figure | Target |
 |---|---|---|
