@@ -50,6 +50,7 @@ COVERAGE_IGNORED = re.compile(r"(^dv/mutants/|^dv/tests/long/|^dv/tests/duration
 TOP_BUILDS = {"6p": 1, "4p2": 2}
 TOP_INCLUDES = ["rtl/include", "dv/tb", "dv/models", "dv/checkers", "dv/tests"]
 ERROR_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed")
+CHECK_PATTERN = re.compile(r"^\[\d+\] CHECK FAILED: (.*?)\s*$", re.M)
 
 # Work missing from the durations file is taken as long, so a newly listed
 # test starts early rather than last.
@@ -105,6 +106,10 @@ def matches(text, pattern):
     return pattern.fullmatch(" ".join(text.split())) is not None
 
 
+def verdict_lines(text, name):
+    return re.findall(rf"^TEST {re.escape(name)} (.*?)\s*$", text, re.M)
+
+
 def read_known(root, path, problems):
     known = {}
     full = os.path.join(root, path)
@@ -141,13 +146,13 @@ def judge_known(text, name, status, reasons):
     if error:
         line = text[text.rfind("\n", 0, error.start()) + 1:].split("\n", 1)[0]
         return False, f"error message '{line.strip()}'"
-    verdicts = re.findall(rf"^TEST {re.escape(name)} (PASSED|FAILED: .*?)\s*$", text, re.M)
+    verdicts = verdict_lines(text, name)
     if len(verdicts) != 1:
         return False, f"{len(verdicts)} TEST {name} lines"
     if not verdicts[0].startswith("FAILED: "):
-        return False, "the TEST line reports a pass"
+        return False, f"TEST line '{verdicts[0]}'"
     first = verdicts[0][len("FAILED: "):]
-    checks = re.findall(r"^\[\d+\] CHECK FAILED: (.*?)\s*$", text, re.M)
+    checks = CHECK_PATTERN.findall(text)
     for line in [first] + checks[:1]:
         if not matches(line, reasons[0]):
             return False, f"first failure '{line}'"
@@ -374,8 +379,11 @@ def run_one(root, out, binary, key, plusargs, timeout, stop, coverage=None, reas
                 return verdict, time.monotonic() - start, None
     with open(log, errors="replace") as handle:
         text = handle.read()
+    # A check can fail in the time step of the TEST line and print after it,
+    # so a pass also needs a log free of CHECK FAILED lines.
     passed = (status == 0
-              and re.search(rf"^TEST {re.escape(name)} PASSED\s*$", text, re.M)
+              and verdict_lines(text, name) == ["PASSED"]
+              and not CHECK_PATTERN.search(text)
               and not ERROR_PATTERN.search(text))
     if passed:
         return "PASS", time.monotonic() - start, None

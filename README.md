@@ -137,8 +137,9 @@ per line as `<build> <test> <seed> [plusargs]`. The build is `6p`, `4p2` or
 `+SEED`, `+verilator+rand+reset+2` and `+verilator+seed+<seed>`, and its log is
 written to `build/test/<build>-<test>-<seed>.log`.
 
-A test passes when it exits cleanly within the time limit and its log holds
-`TEST <name> PASSED` and no `%Error`, `%Fatal` or assertion message. The run
+A test passes when it exits cleanly within the time limit, its only TEST line
+is `TEST <name> PASSED`, and its log holds no `CHECK FAILED` line and no
+`%Error`, `%Fatal` or assertion message. The run
 ends with the line `N passed, N failed` and fails when a build or a test
 fails. An entry of `dv/tests/known_failures.txt` (`<build> <test> <reason>`)
 names the expected first failure of a test, which is the reason of its
