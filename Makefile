@@ -201,7 +201,8 @@ gls:
 	  if iverilog -g2012 -o $$dir/reset.vvp $$defines -DBVR_GLS -s tb_gls_reset \
 	       $(GLS_CELLS) $$netlist dv/tb/tb_gls_reset.sv > $$dir/reset-build.log 2>&1 && \
 	     timeout $(TEST_TIMEOUT) vvp -n $$dir/reset.vvp > $$dir/reset.log 2>&1 && \
-	     grep -q '^TEST gls_reset PASSED' $$dir/reset.log; then \
+	     grep -q '^TEST gls_reset PASSED' $$dir/reset.log && \
+	     ! grep -q 'CHECK FAILED\|%Error\|%Fatal' $$dir/reset.log; then \
 	    echo "gls $$build reset from X: PASS, $$(grep '^gls_reset:' $$dir/reset.log)"; \
 	  else \
 	    echo "gls $$build reset from X: FAIL, see $$dir/reset.log"; status=1; fi; \
@@ -212,7 +213,7 @@ gls:
 	     timeout $(GLS_TIMEOUT) $$dir/obj/Vtb_top +TEST=gls_regulate +SEED=1 \
 	       +verilator+rand+reset+2 +verilator+seed+1 > $$dir/regulate.log 2>&1 && \
 	     grep -q '^TEST gls_regulate PASSED' $$dir/regulate.log && \
-	     ! grep -q '%Error\|%Fatal' $$dir/regulate.log; then \
+	     ! grep -q 'CHECK FAILED\|%Error\|%Fatal' $$dir/regulate.log; then \
 	    echo "gls $$build gls_regulate: PASS"; \
 	  else \
 	    echo "gls $$build gls_regulate: FAIL, see $$dir/build.log and $$dir/regulate.log"; \

@@ -96,8 +96,9 @@ printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"'
 # -----------------------------------------------------------------------------
 # Verdicts
 # -----------------------------------------------------------------------------
-# A proof listed in known_failures.txt (name and reason) is reported with its
-# reason and does not fail the run.
+# A proof listed in known_failures.txt (name and reason) that ends in FAIL is
+# reported with its reason and does not fail the run. Any other verdict of a
+# listed proof fails it, a pass included, so that its entry is removed.
 known=dv/formal/known_failures.txt
 passed=0
 failed=0
@@ -112,12 +113,15 @@ for entry in "${proofs[@]}"; do
   else
     verdict="formal $name: ERROR, no verdict"
   fi
-  if [[ "$verdict" == "formal $name: PASS,"* ]]; then
-    echo "$verdict"
-    passed=$((passed + 1))
-  elif [ -n "$reason" ]; then
+  if [ -n "$reason" ] && [[ "$verdict" == "formal $name: FAIL,"* ]]; then
     echo "$verdict (known failure: $reason)"
     listed=$((listed + 1))
+  elif [ -n "$reason" ]; then
+    echo "$verdict (listed as a known failure: $reason)"
+    failed=$((failed + 1))
+  elif [[ "$verdict" == "formal $name: PASS,"* ]]; then
+    echo "$verdict"
+    passed=$((passed + 1))
   else
     echo "$verdict"
     failed=$((failed + 1))

@@ -107,7 +107,7 @@ written under `build/`.
 | `test`    | Builds `tb_top` for both builds and every unit testbench with line, branch and cover-point coverage, then runs every listed test. Builds and runs share the `JOBS` slots, and the work with the longest remaining path starts first, from `dv/tests/durations.txt`. Verdicts are written to `build/test/results.txt` and coverage data to `build/test/coverage`. The unit testbenches are also built without coverage for the mutant runs. | yes |
 | `mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the RTL, rebuilds only the objects the change reached, and runs the row's tests until one fails. | yes |
 | `coverage` | Merges the data of `make test` with `verilator_coverage` and reports line and branch coverage of every RTL file, per unit and in total, against 90% in total and in every unit, with the exclusions of `dv/coverage/exclusions.txt`. Reports every cover point of `dv/checkers/bvr_cover_chk.sv` as hit or missed. Fails on a figure under target, a missed point, or missing or stale data. | yes |
-| `formal`  | Runs every SymbiYosys proof of `dv/formal` and prints one verdict line each with its engine, bound and time. A missing tool, an error, a time-out or a failed or undecided proof fails, unless the proof is listed in `dv/formal/known_failures.txt`. | yes |
+| `formal`  | Runs every SymbiYosys proof of `dv/formal` and prints one verdict line each with its engine, bound and time. A missing tool, an error, a time-out or a failed or undecided proof fails. A proof listed in `dv/formal/known_failures.txt` may end in FAIL only, and any other verdict of it, a pass included, fails. | yes |
 | `ci`      | Runs `lint`, `elab`, `test`, `mutants`, `coverage` and `formal` in that order and stops at the first failure. The mutant baseline is taken from the passes of `test`. | yes |
 | `long`    | Runs the 1.5 s convergence runs, further seeds and the disturbance runs of `dv/tests/long/list.txt`. An empty list fails. A 1.5 s run takes about 100 minutes on a quiet machine. | no |
 | `synth`   | Synthesizes both builds on ASAP7 with the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, times the netlist with OpenSTA at the slow corner (`syn/sta.tcl`) and prints one verdict line per build. Fails on a missing figure, an unconstrained port, negative slack, or a phase whose gate and fine-code pins spread one tick (97.66 ps) or more. | no |
