@@ -535,10 +535,6 @@ Other open points:
   only the pin would remove the gap and is not built. The 5 fF load also
   applies to the APB pins of `bvr_regs`, whose layout has not been run with
   it.
-- When a group begins, the monitor window still open is dropped without a
-  report, so a reject count that crosses `REJ_LIMIT` only in that boundary
-  cycle never sets the hold. This follows the Interface Specification,
-  section 10.4, as written.
 - The estimator's Python model sets the hold from rejects at the window
   report, while the design sets it as the count crosses `REJ_LIMIT`. No
   unit case tells the two apart.
