@@ -981,9 +981,10 @@ measure nothing but A. Each window is reported 3 cycles after the boundary
 cycle that closes it, flagged or clean, and the monitor window dropped at a
 group's begin is not reported. When that window's flag is not up and its
 reject count first exceeds ``REJ_LIMIT`` in the boundary cycle that begins the
-group, W1 is flagged instead, so the rejects still set the hold. The hold is set in the cycle after any cycle in
-which the current window's flag is up (an event of the table above has been
-seen since the window's span began) and in the cycle after a flagged report.
+group, W1 is flagged instead, so the rejects still set the hold. The hold is
+set in the cycle after any cycle in which the current window's flag is up (an
+event of the table above has been seen since the window's span began) and in
+the cycle after a flagged report.
 It is cleared in the cycle after a clean report, unless the current window's
 flag is up in the report cycle. A boundary that applies B finds the hold
 standing when the hold is set or the current window's flag is up in that
