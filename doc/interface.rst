@@ -643,9 +643,9 @@ below bit 0), the table entry is
 
 ``D = min((5 * code * R_i) >> (6 + L), 16383)``
 
-with ``D = 16383`` for ``v = 0`` and a nonzero code. ``D`` approximates
-``code * 5120 / v``, the duty of a lossless buck in ticks, within 0.4 % plus
-2 ticks.
+with ``D = 0`` for a code of 0 and ``D = 16383`` for ``v = 0`` and a nonzero
+code. ``D`` approximates ``code * 5120 / v``, the duty of a lossless buck in
+ticks, within 0.4 % plus 2 ticks.
 
 The dead time before the high-side pulse adds to the time the switch node is
 high only when the inductor current is negative as the low side turns off,

@@ -65,6 +65,7 @@ module bvr_seq_chk #(
   logic [ RAILS*8-1:0] verr_q;
   logic [        11:0] vin_last;
   logic [        11:0] vin_before;
+  logic [         1:0] vin_count;
 
   always_ff @(posedge clk) begin
     state_q   <= bvr_seq_state_o;
@@ -82,9 +83,11 @@ module bvr_seq_chk #(
     if (!rst_n) begin
       vin_last   <= '0;
       vin_before <= '0;
+      vin_count  <= '0;
     end else if (bvr_fe_vi_vld_i) begin
       vin_last   <= bvr_fe_vin_i;
       vin_before <= vin_last;
+      if (vin_count != 2'd2) vin_count <= vin_count + 2'd1;
     end
   end
 
@@ -98,15 +101,20 @@ module bvr_seq_chk #(
     return (duty > real'(DUTY_MAX)) ? real'(DUTY_MAX) : duty;
   endfunction
 
-  // Within tolerance of the ideal less DT_LH, floored at zero
-  function automatic bit preset_close(input logic [13:0] seen, input real ideal,
-                                      input logic [7:0] dead);
+  // Within tolerance of the ideal less DT_LH, floored at zero. A code of 0
+  // and a zero input sample give exact values, so neither has a tolerance.
+  function automatic bit preset_close(input logic [13:0] seen, input logic [9:0] vset,
+                                      input logic [11:0] vin, input logic [7:0] dead);
+    real ideal;
     real want;
     real diff;
-    want = ideal - real'(dead);
-    diff = real'(seen) - ((want < 0.0) ? 0.0 : want);
+    real tolerance;
+    ideal = preset_ideal(vset, vin);
+    want  = ideal - real'(dead);
+    diff  = real'(seen) - ((want < 0.0) ? 0.0 : want);
     if (diff < 0.0) diff = -diff;
-    return diff <= PRESET_TOL_ABS + PRESET_TOL_REL * ideal;
+    tolerance = (vset == 10'd0 || vin == 12'd0) ? 0.0 : PRESET_TOL_ABS + PRESET_TOL_REL * ideal;
+    return diff <= tolerance;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -203,10 +211,9 @@ module bvr_seq_chk #(
     always @(posedge clk) begin
       if (rst_n && bvr_seq_preset_o[r]) begin
         a_preset_duty :
-        assert (preset_close(bvr_seq_preset_duty_o[r*14+:14], preset_ideal(vset, vin_last),
-                             dead_taken) ||
-                preset_close(bvr_seq_preset_duty_o[r*14+:14], preset_ideal(vset, vin_before),
-                             dead_taken))
+        assert (preset_close(bvr_seq_preset_duty_o[r*14+:14], vset, vin_last, dead_taken) ||
+                (vin_count == 2'd2 &&
+                 preset_close(bvr_seq_preset_duty_o[r*14+:14], vset, vin_before, dead_taken)))
         else
           $error("rail %0d: preset duty %0d for %0d mV, input code %0d, %0d ticks off (ideal %0.1f)",
                  r, bvr_seq_preset_duty_o[r*14+:14], vset, vin_last, dead_taken,

@@ -727,6 +727,35 @@ task automatic test_seq_track();
   end
   regs_rail_en = '0;
   step();
+
+  // DT_LH loaded at the boundary that brings the deciding sample: the start
+  // waits until the new value has held for 5 cycles and takes it
+  regs_rail_en = '1;
+  to_boundary();
+  for (int r = 0; r < RAILS; r++) begin
+    verr[r] = '0;
+    dt_wr[(r == 0) ? 0 : 4] = 1'b1;
+    dt_lh[(r == 0) ? 0 : 4] = 8'd96;
+  end
+  err_vld = '1;
+  step();
+  err_vld = '0;
+  dt_wr   = '0;
+  step(4);
+  for (int r = 0; r < RAILS; r++)
+    expect_eq("state while a new DT_LH holds", state_of(r), OFF);
+  step();
+  for (int r = 0; r < RAILS; r++)
+    expect_eq("state 5 cycles after a DT_LH load", state_of(r), SOFT_START);
+  step();
+  for (int r = 0; r < RAILS; r++) begin
+    expect_eq("presets after a held DT_LH", preset_count[r], 10);
+    expect_eq("DT_LH in the deciding cycle after a hold", preset_dead[r], 96);
+    expect_near_dead("preset duty after a held DT_LH", preset_duty[r],
+                     ideal_duty(preset_vset[r], 2500), 96);
+  end
+  regs_rail_en = '0;
+  step();
 endtask
 
 // ---------------------------------------------------------------------------
