@@ -65,8 +65,8 @@ module bvr_seq #(
   // 1 / vin_code = recip * 2^-(16 + lead), with lead the leading-one position
   // and recip from the table over the next seven bits. The rails multiply by
   // 5 vset and shift right by 6 + lead. A zero sample gives the largest
-  // reciprocal and no shift, so the preset saturates. The reciprocal is
-  // valid once the first input sample since reset has passed the pipeline.
+  // reciprocal and no shift, so the preset of a nonzero code saturates. The
+  // reciprocal is valid once the first sample since reset has passed the pipeline.
   localparam integer LEAD_W = 4;
   localparam integer SHIFT_BASE = 6;
   localparam [LEAD_W-1:0] LEAD_MAX = 4'd11;
