@@ -1053,10 +1053,12 @@ lead-in, the windows or the 72 cycles after W4. It ends the group with no
 result and no change to the values of section 10.3 or to the offset
 coefficients, and the estimator starts a new monitor window at the next
 boundary. Until then the aborted window, with its flag, stays the current
-window. An abort does not stop the report of a window that closed before it,
-which is made 3 cycles after its closing boundary and sets or clears the hold
-as usual. A group held pending stays pending, and the start that follows a drop
-is marked first, which clears it.
+window. A reject count that first exceeds ``REJ_LIMIT`` after the abort cycle
+does not flag it, because no sample is accumulated after the abort. An abort
+does not stop the report of a window that closed before it, which is made 3
+cycles after its closing boundary and sets or clears the hold as usual. A
+group held pending stays pending, and the start that follows a drop is marked
+first, which clears it.
 
 10.6 Reading offset
 -------------------

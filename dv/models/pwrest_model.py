@@ -431,12 +431,25 @@ def simulate(case):
 
         # Events
         ev, arg = record["ev"], record["arg"]
+        cmd = record["cmd"] & 3
+        cmd_cycle = COMMAND_CYCLE
+        if record["cmd"] & CMD_TIMED:
+            cmd_cycle = record["cmd"] >> CMD_CYCLE_SHIFT
         event = False
         if ev == EV_ERR:
             rail, verr = arg >> 8, to_signed8(arg)
             event = rail < rails and states[rail] == RAIL_REGULATE and abs(verr) > case.bands[rail]
         elif ev == EV_REJ:
+            # One reject a cycle from cycle 100. The window is flagged from
+            # the cycle in which the count first exceeds the limit.
+            assert arg <= PERIOD_CYCLES - EVENT_CYCLE, "rejects past the period"
             if in_window:
+                crossing = EVENT_CYCLE + case.rej_limit + 1 - rej
+                if rej <= case.rej_limit < rej + arg:
+                    assert crossing < PERIOD_CYCLES, "reject count crossing at a boundary"
+                    assert not (cmd == CMD_ABORT and busy and cmd_cycle < crossing), \
+                        "reject count crossing after an abort"
+                    event = True
                 rej += arg
         elif ev == EV_NACT:
             rail, value = arg >> 3, arg & 7
@@ -464,12 +477,11 @@ def simulate(case):
 
         # Commands
         # Events and commands of one period act alike in either order, except
-        # an abort ahead of the group result, which the model does not cover.
-        cmd = record["cmd"] & 3
+        # an abort ahead of the group result or of a reject count crossing,
+        # which the model does not cover.
         if record["cmd"] & CMD_TIMED:
-            cycle = record["cmd"] >> CMD_CYCLE_SHIFT
-            assert 0 < cycle < PERIOD_CYCLES, "command cycle outside the period"
-            assert not (cmd == CMD_ABORT and ended and cycle <= VERDICT_LATENCY), \
+            assert 0 < cmd_cycle < PERIOD_CYCLES, "command cycle outside the period"
+            assert not (cmd == CMD_ABORT and ended and cmd_cycle <= VERDICT_LATENCY), \
                 "abort ahead of the group result"
         if cmd == CMD_START and not busy:
             pend = busy = True
@@ -862,10 +874,11 @@ def case_abort():
 def case_abort_hold():
     """Hold across an abort. An event in the abort cycle, or between the
     abort and the next boundary, flags the aborted window, and a window
-    report in flight at the abort is still made. Either way the order-1
-    group started after the abort finds the hold standing at its first
-    boundary and is flagged with four clean windows. A plain abort, with no
-    event, leaves no hold."""
+    report in flight at the abort is still made. A reject count that crosses
+    the limit ahead of the abort sets the hold although the aborted window is
+    never reported. Each time the order-1 group started after the abort finds
+    the hold standing at its first boundary and is flagged with four clean
+    windows. A plain abort, with no event, leaves no hold."""
     case = Case("pwrest_abort_hold", win_blk=0, settle=2, var_shift=1, var_init=4096)
     # Abort point, abort cycle, event at cycle 100, and the load step of W2
     scenarios = [
@@ -874,6 +887,7 @@ def case_abort_hold():
         ((2, 5), EVENT_CYCLE - 40, EV_SHOOT, 3, 0),
         ((2, -case.settle), 1, EV_NONE, 0, 6),
         ((2, -case.settle), 2, EV_NONE, 0, 6),
+        ((1, 10), COMMAND_CYCLE, EV_REJ, case.rej_limit + 1, 0),
     ]
     rng = random.Random(23)
 
@@ -1196,7 +1210,7 @@ def check_case(case, results, expected):
     if case.name == "pwrest_abort_hold":
         flags = [v[3] for v in verdicts]
         reports = [line.split()[2] for line in expected if line.startswith("W ")]
-        assert flags == ["0", "1", "1", "1", "1"], f"abort hold: flags {flags}"
+        assert flags == ["0", "1", "1", "1", "1", "1"], f"abort hold: flags {flags}"
         assert all(w == ["0"] * 4 for w in windows), "abort hold: a group flagged by a window"
         assert reports.count("1") == 2, "abort hold: reports in flight not flagged"
 

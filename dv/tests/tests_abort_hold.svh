@@ -15,7 +15,6 @@ localparam real         HOLD_HIGH_CODE   = 50.0;
 localparam longint      HOLD_PERIOD      = 64'(BVR_PERIOD_CYCLES);
 localparam longint      HOLD_WINDOW      = 32;
 localparam longint      HOLD_INTO_W2     = 4;
-localparam longint      HOLD_REPORT      = 3;
 localparam longint      HOLD_START_DELAY = 5;
 localparam int          HOLD_GROUPS      = 400;
 localparam int          HOLD_ABORT_LIMIT = 4;
@@ -108,8 +107,8 @@ task automatic run_abort_hold(string name);
   longint      change_cycle;
   longint      abort_cycle;
   longint      boundary;
-  longint      earliest;
-  longint      latest;
+  longint      close_cycle;
+  longint      expected;
   longint      start;
   int          starts;
   int          band;
@@ -179,30 +178,32 @@ task automatic run_abort_hold(string name);
            $sformatf("%s: IRAIL %0d after the change, not above THR1 + HYST", name, data[12:0]));
 
   // The aborted window stays current with its flag up to the next boundary,
-  // and the monitor window that starts there must close clean first.
+  // and the monitor window that starts there must close clean first. Its
+  // report comes 3 cycles after the closing boundary, so the first start
+  // follows the boundary after that.
   hold_wait_cycle(boundary + HOLD_PERIOD / 2);
   apb_read(BVR_REG_PE_STATUS, status_mid);
-  earliest = boundary + (HOLD_WINDOW + 1) * HOLD_PERIOD + HOLD_REPORT;
-  latest   = boundary + (HOLD_WINDOW + 2) * HOLD_PERIOD + HOLD_START_DELAY;
-  hold_wait_cycle(earliest - 40);
+  close_cycle = boundary + (HOLD_WINDOW + 1) * HOLD_PERIOD;
+  expected    = close_cycle + HOLD_PERIOD + HOLD_START_DELAY;
+  hold_wait_cycle(close_cycle - 40);
   apb_read(BVR_REG_PE_STATUS, status_late);
-  while (cycle_count <= latest && hold_starts.size() == starts) @(negedge clk);
+  while (cycle_count <= expected && hold_starts.size() == starts) @(negedge clk);
   hold_on = 1'b0;
 
   // First start after the change
   if (hold_starts.size() == starts) begin
     tb_check(1'b0, $sformatf("%s: no group start up to %0d cycles after the band change at cycle %0d",
-                             name, latest - boundary, boundary));
+                             name, expected - boundary, boundary));
   end else begin
     start = hold_starts[starts];
-    $display("RESULT %s: first start %0d cycles after the band-change boundary, allowed %0d to %0d",
-             name, start - boundary, earliest + 1 - boundary, latest - boundary);
-    tb_check(start > earliest,
+    $display("RESULT %s: first start %0d cycles after the band-change boundary, expected %0d",
+             name, start - boundary, expected - boundary);
+    tb_check(start >= expected,
              $sformatf("%s: group start %0d cycles after the band change, before a window that began after it closed clean (%0d)",
-                       name, start - boundary, earliest + 1 - boundary));
-    tb_check(start <= latest,
+                       name, start - boundary, expected - boundary));
+    tb_check(start <= expected,
              $sformatf("%s: group start %0d cycles after the band change, later than %0d",
-                       name, start - boundary, latest - boundary));
+                       name, start - boundary, expected - boundary));
     tb_check(hold_first[starts], $sformatf("%s: start after the drop not marked first", name));
     hold_wait_cycle(start + 3);
     apb_read(BVR_REG_PE_STATUS, status_after);

@@ -550,9 +550,6 @@ Other open points:
   report, so a reject count that crosses `REJ_LIMIT` only in that boundary
   cycle never sets the hold. This follows the Interface Specification,
   section 10.4, as written.
-- The estimator's Python model sets the hold from rejects at the window
-  report, while the design sets it as the count crosses `REJ_LIMIT`. No
-  unit case tells the two apart.
 - In the Interface Specification, simple tables whose first-column label
   runs onto a second line (such as "Phase current, pre-start" in
   section 2.3) render that line as a row of its own in HTML.
