@@ -535,9 +535,6 @@ Other open points:
   only the pin would remove the gap and is not built. The 5 fF load also
   applies to the APB pins of `bvr_regs`, whose layout has not been run with
   it.
-- The estimator's Python model sets the hold from rejects at the window
-  report, while the design sets it as the count crosses `REJ_LIMIT`. No
-  unit case tells the two apart.
 - Release 1.0 is not declared. The layouts, `make long` on the present
   design, the blocked restart after a deep-ring clear and the other failures
   above stand in its way.
