@@ -137,8 +137,9 @@ start.
 |                 | six-phase build, and 0, 80, 160, 240 (rail A) and          |
 |                 | 40, 200 (rail B) in the 4+2 build.                         |
 +-----------------+------------------------------------------------------------+
-| Phase current,  | ``cnt = (C - IPH_LEAD) mod 320`` for a phase that is       |
-| pre-start       | switching, with no all-off or crowbar in the cycle         |
+| Phase current,  | One per start, with ``IPH_LEAD`` and ``C`` steady at       |
+| pre-start       | ``cnt = (C - IPH_LEAD) mod 320``, for a phase that is      |
+|                 | switching, with no all-off or crowbar in the cycle         |
 |                 | before, and not at its first start after OFF               |
 +-----------------+------------------------------------------------------------+
 | Phase current,  | The cycle that holds tick ``t0 + DT_LH + floor(D/2)``      |
@@ -161,6 +162,14 @@ is not requested again. After it is raised, a slot whose request point has
 passed is requested late, but never after the slot's start. The first request
 after reset is for the first slot that starts more than 48 cycles (the reset
 ``ERR_ADV``) after the boundary.
+
+A phase's pre-start request is made in the first cycle in which its next start
+is at most ``IPH_LEAD`` cycles ahead, with ``IPH_LEAD`` and ``C`` as they stood
+in the cycle before, and once per start. After ``IPH_LEAD`` is
+lowered, or ``C`` moves later when phases are shed, a start already requested
+is not requested again. After ``IPH_LEAD`` is raised, or ``C`` moves earlier
+when phases are added, a start whose request point has passed is requested at
+once, at the latest in its start cycle.
 
 The verification environment assumes converters that answer within 16 cycles.
 The stale timeout (``STALE`` field of the channel's ``FE_CHAN`` register) must

@@ -276,14 +276,21 @@ module bvr_dpwm #(
       reg  [BVR_TICK_W-1:0] target_q;
       reg  [ BVR_CNT_W-1:0] latch_cyc_q;
       reg  [BVR_FINE_W-1:0] latch_fine_q;
-      reg  [ BVR_CNT_W-1:0] pre_cyc_q;
+      reg                   pre_done_q;
       reg                   latch_due_q;
       reg  [BVR_FINE_W-1:0] due_fine_q;
 
       wire [ BVR_CNT_W-1:0] coarse = target_q[BVR_TICK_W-1:BVR_FINE_W];
       wire [   BVR_CNT_W:0] latch_diff = {1'b0, coarse} - LATCH_LEAD;
-      wire [   BVR_CNT_W:0] pre_diff = {1'b0, coarse} - {2'b00, bvr_regs_iph_lead_i};
-      wire                  pre_soon = (cnt_nx == pre_cyc_q);
+
+      // Pre-start request, once per start. The start's distance in the next
+      // cycle is C - cnt - 1 modulo the period, so an IPH_LEAD change or a
+      // moved C can neither repeat nor skip the request of a start.
+      wire [   BVR_CNT_W:0] pre_diff = {1'b0, coarse} - {1'b0, cnt_q} - 1'b1;
+      wire [ BVR_CNT_W-1:0] pre_ahead = pre_diff[BVR_CNT_W] ?
+                                        pre_diff[BVR_CNT_W-1:0] + BVR_PERIOD_CYCLES[BVR_CNT_W-1:0] :
+                                        pre_diff[BVR_CNT_W-1:0];
+      wire                  pre_soon = !pre_done_q && (pre_ahead <= {1'b0, bvr_regs_iph_lead_i});
 
       // Offset target, held while the phase is shed
       always @(posedge clk or negedge rst_n) begin
@@ -291,7 +298,7 @@ module bvr_dpwm #(
           target_q     <= {BVR_TICK_W{1'b0}};
           latch_cyc_q  <= {BVR_CNT_W{1'b0}};
           latch_fine_q <= {BVR_FINE_W{1'b0}};
-          pre_cyc_q    <= {BVR_CNT_W{1'b0}};
+          pre_done_q   <= 1'b0;
           latch_due_q  <= 1'b0;
           due_fine_q   <= {BVR_FINE_W{1'b0}};
         end else begin
@@ -300,9 +307,8 @@ module bvr_dpwm #(
                           latch_diff[BVR_CNT_W-1:0] + BVR_PERIOD_CYCLES[BVR_CNT_W-1:0] :
                           latch_diff[BVR_CNT_W-1:0];
           latch_fine_q <= target_q[BVR_FINE_W-1:0];
-          pre_cyc_q    <= pre_diff[BVR_CNT_W] ?
-                          pre_diff[BVR_CNT_W-1:0] + BVR_PERIOD_CYCLES[BVR_CNT_W-1:0] :
-                          pre_diff[BVR_CNT_W-1:0];
+          if (pre_ahead == {BVR_CNT_W{1'b0}}) pre_done_q <= 1'b0;
+          else if (pre_soon) pre_done_q <= 1'b1;
           latch_due_q <= (cnt_nx == latch_cyc_q);
           due_fine_q <= latch_fine_q;
         end
