@@ -199,6 +199,16 @@ function automatic void slot_request(int rail, longint cycle);
   slot_synced[rail] = 1'b0;
 endfunction
 
+// A slot whose start passes with no request is counted as skipped
+function automatic void slot_missed(int rail, longint cycle);
+  if (!slot_synced[rail] || cycle < slot_at(rail, slot_next[rail])) return;
+  slot_skips[rail]++;
+  tb_check(1'b0, $sformatf("rail %0d: %s started at %s without a request (ERR_ADV %0d, was %0d)",
+                           rail, slot_name(rail, slot_next[rail]), slot_when(cycle), slot_adv_live,
+                           slot_adv_prev));
+  slot_next[rail]++;
+endfunction
+
 function automatic void slot_sample(int rail, longint cycle);
   longint gap;
   if (slot_sample_last[rail] >= 0) begin
@@ -240,6 +250,7 @@ always @(posedge clk) begin
       for (int r = 0; r < RAILS; r++) begin
         if (bvr_err_req_o[r]) slot_request(r, cycle_count);
         if (bvr_err_vld_i[r]) slot_sample(r, cycle_count);
+        slot_missed(r, cycle_count);
       end
       for (int p = 0; p < 6; p++) if (bvr_gate_hs_o[p] && !slot_hs_q[p]) slot_hs_rise[p] = cycle_count;
     end
