@@ -973,8 +973,10 @@ Load                       Window rail-current sum differs from the previous
 A rail's window current sum is the sum of the ``IRAIL`` values published
 during the window's accumulated periods (one per period). W1, and the first
 monitor window after reset or an abort, have no previous window for the load
-test. Rejects in settle periods enter no window, because held samples there
-are not accumulated. A set-point ramp on a regulating rail moves input power
+test. A reject is counted 3 cycles after its sample's port valid or stale
+cycle. A reject counted in the boundary cycle that ends a window belongs to
+that window, and one counted in a settle period enters no window, because
+held samples there are not accumulated. A set-point ramp on a regulating rail moves input power
 by watts while the error stays in band and the rail current, and so ``C``,
 stays flat, which is why the set point is a source of its own.
 
