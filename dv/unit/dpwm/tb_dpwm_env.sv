@@ -50,7 +50,7 @@ module tb_dpwm_env #(
     int       iph_lead;
   } inputs_t;
 
-  inputs_t in_cur, in_prev, in_prev2;
+  inputs_t in_cur, in_prev;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -217,6 +217,8 @@ module tb_dpwm_env #(
   bit m_latch       [PH];
   bit m_req         [PH];
   bit m_pre         [PH];
+  bit m_pre_done    [PH];
+  int m_pre_ahead   [PH];
 
   bit m_pend        [PH];
   bit m_late        [PH];
@@ -262,6 +264,11 @@ module tb_dpwm_env #(
   int cov_err_late  [ 2];
   int cov_err_spaced[ 2];
   int cov_err_again [ 2];
+  int cov_pre_again;
+  int cov_pre_late;
+  int cov_pre_zero;
+  int cov_pre_max;
+  int cov_pre_merge;
 
   // Edge history seen on the DUT outputs
   bit m_hs_cut      [PH];
@@ -304,6 +311,28 @@ module tb_dpwm_env #(
   int        adv_step;
   int        adv_show;
 
+  // Directed IPH_LEAD and phase-count steps, -1 leaves a field unchanged
+  typedef struct {
+    int period;
+    int count;
+    int lead;
+    int n_a;
+    int n_b;
+    int narrow;
+  } lead_step_t;
+
+  lead_step_t       lead_steps  [ $];
+  int               lead_step;
+
+  // Pre-start requests counted against starts
+  int               pre_seen    [PH];
+  int               pre_state   [PH];
+  int               pre_quiet   [ 2];
+  int               pre_starts;
+  int               pre_skipped;
+  int               mid_moves;
+  bit         [5:0] on_before;
+
   // Offset return after a late start
   localparam int RETURN_LIMIT = 971;
   localparam int RETURN_HOLD = 6 * PERIOD;
@@ -342,6 +371,8 @@ module tb_dpwm_env #(
       m_tgt[k]         = 0;
       m_tgt_d1[k]      = 0;
       m_tgt_d2[k]      = 0;
+      m_pre_done[k]    = 0;
+      m_pre_ahead[k]   = -1;
       m_st[k]          = ST_OFF;
       m_hs[k]          = 0;
       m_ls[k]          = 0;
@@ -418,12 +449,35 @@ module tb_dpwm_env #(
     cov_late_skip++;
   endtask
 
+  // Pre-start request of cycle m, from C and IPH_LEAD as they stood in cycle
+  // m-1. C follows the phase enables one cycle later, two cycles ahead of the
+  // latch decision. A start takes place in the cycle in which the counter
+  // reaches C, and a C that moves before then keeps the start it had. The
+  // first cycle of a start inside the lead is used up even when the request is
+  // blocked.
+  task automatic pre_start_request(int k, int old_st, bit aoff, bit cbar);
+    int ahead;
+    if (m_pre_ahead[k] == 0) m_pre_done[k] = 0;
+    ahead          = mod_period(m_tgt_d1[k] / 32 - m_cnt);
+    m_pre_ahead[k] = ahead;
+    m_pre[k]       = 0;
+    if (m_pre_done[k] && ahead == in_prev.iph_lead) cov_pre_again++;
+    if (!m_pre_done[k] && ahead <= in_prev.iph_lead) begin
+      m_pre_done[k] = 1;
+      m_pre[k] = m_due_ok && in_prev.phase_on[k] && (old_st != ST_OFF) && !aoff && !cbar;
+      if (m_pre[k] && ahead < in_prev.iph_lead) cov_pre_late++;
+      if (m_pre[k] && ahead == 0) cov_pre_zero++;
+      if (m_pre[k] && in_prev.iph_lead == 255) cov_pre_max++;
+    end
+  endtask
+
   // Advance the model from cycle m-1 to cycle m
   task automatic model_step();
     int base;
     int old_st;
     bit aoff, cbar, cut;
     bit arrive, ls_ok_now, late_skip;
+    bit mid;
 
     base  = 32 * cyc;
 
@@ -462,9 +516,8 @@ module tb_dpwm_env #(
       cut = in_prev.oc_cut[k];
       old_st = m_st[k];
 
-      m_pre[k] = m_due_ok && (m_cnt == mod_period(m_tgt_d2[k] / 32 - in_prev2.iph_lead)) &&
-          in_prev.phase_on[k] && (old_st != ST_OFF) && !aoff && !cbar;
-      m_req[k] = m_pre[k];
+      pre_start_request(k, old_st, aoff, cbar);
+      mid = 0;
       m_start[k] = 0;
 
       m_hs_cut[k] = aoff || ((cut || cbar) && old_st == ST_HS);
@@ -538,7 +591,7 @@ module tb_dpwm_env #(
                 end else begin
                   m_st[k] = ST_DLH;
                 end
-                if (c_mid_cyc[k] == cyc) m_req[k] = 1;
+                if (c_mid_cyc[k] == cyc) mid = 1;
               end
             end else if (late_skip) begin
               late_skip_start(k);
@@ -557,7 +610,7 @@ module tb_dpwm_env #(
             if (m_return[k]) begin
               ls_return(k, base);
             end else begin
-              if (m_alive[k] && c_mid_cyc[k] == cyc) m_req[k] = 1;
+              if (m_alive[k] && c_mid_cyc[k] == cyc) mid = 1;
               if (c_hs_on[k] < base + 32) begin
                 m_hs[k]  = 1;
                 m_fhs[k] = int'(c_hs_on[k] % 32);
@@ -577,7 +630,7 @@ module tb_dpwm_env #(
               if (c_ls_on[k] < base + 32) ls_turns_on(k, c_ls_on[k]);
               else m_st[k] = ST_DHL;
             end else begin
-              if (m_alive[k] && c_mid_cyc[k] == cyc) m_req[k] = 1;
+              if (m_alive[k] && c_mid_cyc[k] == cyc) mid = 1;
               if (c_hs_off[k] < base + 32) begin
                 hs_turns_off(k, c_hs_off[k]);
                 m_alive[k] = 0;
@@ -597,6 +650,9 @@ module tb_dpwm_env #(
           default: fail("model state out of range");
         endcase
       end
+
+      m_req[k] = m_pre[k] || mid;
+      if (m_pre[k] && mid) cov_pre_merge++;
 
       // Latch decided in cycle m-1 takes its snapshot
       if (m_latch[k]) begin
@@ -755,6 +811,52 @@ module tb_dpwm_env #(
         if (err_sent[r] < err_owed[r])
           fail($sformatf("rail %0d: slot at count %0d started without its error request", r, cnt));
       end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pre-start requests, counted against starts
+  // ---------------------------------------------------------------------------
+  // Reads the DUT outputs only. A start from LS_ON into a pulse, with the phase
+  // enabled in the cycle before, must follow exactly one pre-start request
+  // since the phase's previous start, and any other start at most one. Starts
+  // within two periods of a phase-set change in mid-period are not counted,
+  // because the request follows the counter while such a change can drop or
+  // add a start in that period.
+  task automatic pre_count_checks();
+    bit moved;
+    bit switching;
+    for (int r = 0; r < RAILS; r++) begin
+      moved = 0;
+      for (int k = 0; k < PH; k++)
+      if (rail_of(k) == r && in_cur.phase_on[k] != on_before[k]) moved = 1;
+      if (moved && m_cnt != PERIOD - 1) begin
+        pre_quiet[r] = cyc + 2 * PERIOD;
+        mid_moves++;
+      end
+    end
+    on_before = in_cur.phase_on;
+
+    for (int k = 0; k < PH; k++) begin
+      if (iph_pre[k]) pre_seen[k]++;
+      if (start[k]) begin
+        switching = (pre_state[k] == ST_LS) && (int'(state[3*k+:3]) != ST_OFF) &&
+            in_prev.phase_on[k];
+        if (cyc < pre_quiet[rail_of(k)]) pre_skipped++;
+        else if (switching && pre_seen[k] != 1)
+          fail($sformatf(
+               "phase %0d started at count %0d after %0d pre-start requests", k, cnt, pre_seen[k]));
+        else if (pre_seen[k] > 1)
+          fail($sformatf(
+               "phase %0d had %0d pre-start requests before a start at count %0d without a pulse",
+               k,
+               pre_seen[k],
+               cnt
+               ));
+        else if (switching) pre_starts++;
+        pre_seen[k] = 0;
+      end
+      pre_state[k] = int'(state[3*k+:3]);
     end
   endtask
 
@@ -982,13 +1084,115 @@ module tb_dpwm_env #(
           endcase
         end
       end
-      default: fail("unknown test");
+      "dpwm_iph_lead": begin
+        if (lead_step < lead_steps.size() && m_pidx == lead_steps[lead_step].period &&
+            m_cnt == lead_steps[lead_step].count) begin
+          apply_lead_step(lead_steps[lead_step]);
+          lead_step++;
+        end
+      end
+      "dpwm_iph_random": begin
+        for (int r = 0; r < RAILS; r++) if (chance(20)) in_cur.duty[r] = rnd(0, 4000);
+        for (int k = 0; k < PH; k++) begin
+          if (chance(20)) in_cur.dt_lh[k] = edge_dt();
+          if (chance(20)) in_cur.dt_hl[k] = edge_dt();
+          if (chance(10)) in_cur.floor_lh[k] = edge_dt();
+          if (chance(10)) in_cur.floor_hl[k] = edge_dt();
+        end
+        if (chance(5)) in_cur.min_pulse = rnd(0, 255);
+        if ((m_cnt == 1 && chance(200)) || chance(2))
+          in_cur.iph_lead = random_lead(in_cur.iph_lead);
+        if (m_cnt == PERIOD - 1 && chance(150)) begin
+          for (int r = 0; r < RAILS; r++) if (chance(500)) n_want[r] = rnd(0, n_full(r));
+        end else if (chance(1) && chance(300)) begin
+          int r;
+          r         = rnd(0, RAILS - 1);
+          n_want[r] = rnd(0, n_full(r));
+        end
+        in_cur.phase_on = lowest_on();
+      end
+      default:            fail("unknown test");
     endcase
     for (int r = 0; r < RAILS; r++) begin
       int n;
       n = 0;
       for (int i = 0; i < n_full(r); i++) n += in_cur.phase_on[first_phase(r)+i];
       cov_n_seen[r][n] = 1;
+    end
+  endtask
+
+  function automatic int random_lead(int lead);
+    case ($urandom_range(
+        3
+    ))
+      0: return chance(500) ? 0 : 255;
+      1: return imin(imax(lead + rnd(-40, 40), 0), 255);
+      default: return rnd(0, 255);
+    endcase
+  endfunction
+
+  // Steps that move IPH_LEAD or C across the request point of a start. Phase 1
+  // sits at C = 53 (six phases) or 64 (five) in the six-phase build, and at
+  // C = 80 (four) or 106 (three) on rail A of the 4+2 build, where phase 5
+  // sits at C = 200. Counts change in the last cycle of a period, and a lead
+  // at count 1 acts as a PWM_CFG write gone live at the boundary.
+  task automatic iph_setup();
+    in_cur.iph_lead = (RAILS == 1) ? 60 : 90;
+    in_cur.duty     = '{2000, 2500};
+    if (RAILS == 1) begin
+      lead_steps = '{
+          '{5, 1, 50, -1, -1, -1},
+          '{8, 1, 60, -1, -1, -1},
+          '{10, 319, -1, 5, -1, -1},
+          '{13, 319, -1, 6, -1, -1},
+          '{16, 50, 50, -1, -1, -1},
+          '{19, 50, 60, -1, -1, -1},
+          '{22, 1, 0, -1, -1, 1},
+          '{25, 1, 255, -1, -1, 0},
+          '{28, 1, 0, -1, -1, -1},
+          '{31, 1, 255, -1, -1, -1},
+          '{33, 319, -1, 3, -1, -1},
+          '{36, 319, -1, 6, -1, -1},
+          '{38, 1, 100, -1, -1, -1},
+          '{40, 319, -1, 3, -1, -1},
+          '{43, 319, -1, 6, -1, -1}
+      };
+    end else begin
+      lead_steps = '{
+          '{5, 1, 70, -1, -1, -1},
+          '{8, 1, 90, -1, -1, -1},
+          '{10, 319, -1, 3, -1, -1},
+          '{13, 319, -1, 4, -1, -1},
+          '{16, 120, 60, -1, -1, -1},
+          '{19, 120, 90, -1, -1, -1},
+          '{22, 1, 0, -1, -1, 1},
+          '{25, 1, 255, -1, -1, 0},
+          '{28, 1, 0, -1, -1, -1},
+          '{31, 1, 255, -1, -1, -1},
+          '{33, 319, -1, 2, 1, -1},
+          '{36, 319, -1, 4, 2, -1},
+          '{38, 1, 100, -1, -1, -1},
+          '{40, 319, -1, 3, -1, -1},
+          '{43, 319, -1, 4, -1, -1}
+      };
+    end
+    lead_step = 0;
+  endtask
+
+  // A narrow pulse with the lead at 0 puts the mid-pulse request of a phase
+  // with a small fine code into its start cycle, next to the pre-start one.
+  task automatic apply_lead_step(lead_step_t step);
+    $display("[%0d] period %0d count %0d: IPH_LEAD %0d, phases %0d %0d", cyc, m_pidx, m_cnt,
+             (step.lead >= 0) ? step.lead : in_cur.iph_lead,
+             (step.n_a >= 0) ? step.n_a : n_want[0], (step.n_b >= 0) ? step.n_b : n_want[1]);
+    if (step.lead >= 0) in_cur.iph_lead = step.lead;
+    if (step.n_a >= 0) n_want[0] = step.n_a;
+    if (step.n_b >= 0) n_want[1] = step.n_b;
+    in_cur.phase_on = lowest_on();
+    if (step.narrow >= 0) begin
+      in_cur.duty      = (step.narrow == 1) ? '{0, 0} : '{2000, 2500};
+      in_cur.min_pulse = (step.narrow == 1) ? 0 : 32;
+      for (int k = 0; k < PH; k++) in_cur.dt_lh[k] = (step.narrow == 1) ? 0 : 205;
     end
   endtask
 
@@ -1158,6 +1362,25 @@ module tb_dpwm_env #(
         need(cov_err_again[RAILS-1] > 0, "lowered ERR_ADV reaching a served slot");
         need(cov_err_late[RAILS-1] > 0, "raised ERR_ADV passing a slot's request point");
       end
+      "dpwm_iph_lead": begin
+        need(lead_step == lead_steps.size(), "every IPH_LEAD step");
+        need(cov_pre_again > 0, "requested start inside a lowered lead or a later C");
+        need(cov_pre_late > 0, "request after a raised lead or an earlier C passed its point");
+        need(cov_pre_zero > 0, "request in the start cycle");
+        need(cov_pre_max > 0, "request at IPH_LEAD 255");
+        need(cov_pre_merge > 0, "pre-start and mid-pulse requests merged");
+        need(cov_shed > 0 && cov_add > 0, "phase shed and added");
+        need(pre_starts > 100, "starts counted");
+      end
+      "dpwm_iph_random": begin
+        need(cov_pre_again > 0, "requested start inside a lowered lead or a later C");
+        need(cov_pre_late > 0, "request after a raised lead or an earlier C passed its point");
+        need(cov_pre_zero > 0, "request in the start cycle");
+        need(cov_pre_max > 0, "request at IPH_LEAD 255");
+        need(cov_shed > 0 && cov_add > 0, "phase shed and added");
+        need(mid_moves > 0, "phase-set change in mid-period");
+        need(pre_starts > 500, "starts counted");
+      end
       "dpwm_err_adv_random":
       for (int r = 0; r < RAILS; r++) begin
         need(cov_err_again[r] > 0, $sformatf("rail %0d lowered ERR_ADV reaching a served slot", r));
@@ -1206,6 +1429,8 @@ module tb_dpwm_env #(
       void'($urandom(seed));
       defaults();
       if (test_name == "dpwm_offset_late") offset_late_setup();
+      if (test_name == "dpwm_iph_lead" || test_name == "dpwm_iph_random") iph_setup();
+      if (test_name == "dpwm_iph_lead" && !$test$plusargs("PERIODS")) periods = 47;
       // Changes live from the cycle after a boundary, as from PWM_CFG. The
       // six-phase run first moves to 61 just after a request, where the
       // change passes no request point.
@@ -1218,7 +1443,6 @@ module tb_dpwm_env #(
       adv_show     = 0;
       in_cur.rst_n = 0;
       in_prev      = in_cur;
-      in_prev2     = in_cur;
       apply();
       model_reset();
       cyc           = 0;
@@ -1234,6 +1458,15 @@ module tb_dpwm_env #(
       err_sent    = '{0, 0};
       err_last    = '{-1, -1};
       err_gap_min = '{PERIOD, PERIOD};
+      pre_quiet   = '{0, 0};
+      pre_starts  = 0;
+      pre_skipped = 0;
+      mid_moves   = 0;
+      on_before   = in_cur.phase_on;
+      for (int k = 0; k < PH; k++) begin
+        pre_seen[k]  = 0;
+        pre_state[k] = ST_OFF;
+      end
       for (int k = 0; k < PH; k++) begin
         e_hs_off[k] = -100000;
         e_ls_off[k] = -100000;
@@ -1244,8 +1477,7 @@ module tb_dpwm_env #(
         @(posedge clk);
         #0.2;
         cyc++;
-        in_prev2 = in_prev;
-        in_prev  = in_cur;
+        in_prev = in_cur;
         if (in_prev.rst_n) model_step();
 
         if (cyc == first_release) in_cur.rst_n = 1;
@@ -1276,6 +1508,7 @@ module tb_dpwm_env #(
         err_checks();
         if (test_name == "dpwm_vi_walk") walk_check();
         if (test_name == "dpwm_offset_late") offset_late_check();
+        if (test_name == "dpwm_iph_lead" || test_name == "dpwm_iph_random") pre_count_checks();
         if (cyc > first_release + periods * PERIOD || moves_done) begin
           final_checks();
           for (int r = 0; r < RAILS; r++)
@@ -1286,6 +1519,16 @@ module tb_dpwm_env #(
               cov_err_late[r],
               cov_err_spaced[r]
           );
+          if (test_name == "dpwm_iph_lead" || test_name == "dpwm_iph_random")
+            $display(
+                "RESULT pre-start: %0d starts with one request each, %0d not counted after %0d moves in mid-period, %0d late, %0d inside a moved lead, %0d merged",
+                pre_starts,
+                pre_skipped,
+                mid_moves,
+                cov_pre_late,
+                cov_pre_again,
+                cov_pre_merge
+            );
           if (!failed) $display("TEST %s PASSED", test_name);
           $finish;
         end
