@@ -648,6 +648,7 @@ module tb_top;
 `include "tests_preset.svh"
 `include "tests_abort_hold.svh"
 `include "tests_err_adv.svh"
+`include "tests_iph_lead.svh"
 `endif
 
 endmodule
