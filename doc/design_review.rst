@@ -405,6 +405,31 @@ is covered as listed in the table that follows.
      - ``make synth`` of both builds, with an ideal clock, and ``make pnr``
        of ``bvr_dpwm`` in both builds, each failing on a phase that spreads
        one tick or more
+   * - DR-47
+     - A group's begin drops the monitor window without a report, and the
+       estimator started the new window's flag from that cycle's events
+       only. A reject count that first crossed ``REJ_LIMIT`` in the begin
+       cycle therefore set no flag and no hold, and the group measured B
+       while the inputs were being rejected.
+     - Medium
+     - Such a crossing flags W1. A reject is counted 3 cycles after its
+       sample's port valid or stale cycle, and one counted in the boundary
+       cycle that ends a window belongs to that window (Interface
+       Specification, section 10.4).
+     - ``6p rej_group_begin``, ``4p2 rej_group_begin_two`` (a stale
+       input-current conversion counted in the begin cycle)
+   * - DR-48
+     - The pre-start phase-current request compared the period counter with
+       ``C - IPH_LEAD`` from the live settings, so an ``IPH_LEAD`` change or
+       a moved offset at a boundary requested one start twice (the second
+       request ended the first conversion as stale and counted a reject) or
+       not at all (the pulse ran without its overcurrent sample).
+     - Medium
+     - Each phase requests its next start once, in the first cycle in which
+       the start is at most ``IPH_LEAD`` cycles ahead (Interface
+       Specification, section 2.3).
+     - ``6p iph_lead_steps``, ``4p2 iph_lead_steps_two``, ``unit-dpwm
+       dpwm_iph_lead``, ``dpwm_iph_random``
 
 3. Second Review
 ================

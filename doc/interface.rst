@@ -165,11 +165,12 @@ after reset is for the first slot that starts more than 48 cycles (the reset
 
 A phase's pre-start request is made in the first cycle in which its next start
 is at most ``IPH_LEAD`` cycles ahead, with ``IPH_LEAD`` and ``C`` as they stood
-in the cycle before, and once per start. After ``IPH_LEAD`` is
-lowered, or ``C`` moves later when phases are shed, a start already requested
-is not requested again. After ``IPH_LEAD`` is raised, or ``C`` moves earlier
-when phases are added, a start whose request point has passed is requested at
-once, at the latest in its start cycle.
+in the cycle before, and once per start. ``C`` follows a change of the phase
+enables one cycle later. After ``IPH_LEAD`` is lowered, or ``C`` moves later
+when phases are shed, a start already requested is not requested again. After
+``IPH_LEAD`` is raised, or ``C`` moves earlier when phases are added, a start
+whose request point has passed is requested at once, at the latest in its
+start cycle.
 
 The verification environment assumes converters that answer within 16 cycles.
 The stale timeout (``STALE`` field of the channel's ``FE_CHAN`` register) must
