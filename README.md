@@ -333,18 +333,18 @@ flow flattens each build, so its report gives no breakdown by unit. The worst
 setup slack is that of the 85 ps pin-to-pin checks that keep each phase's
 gate and fine-code pins inside the one-tick budget of the Interface
 Specification, section 2.2. The worst register-to-register path keeps
-1,309.5 ps (six-phase) and 1,216.8 ps (4+2), and the worst path from an input
-919.4 ps and 908.0 ps. The pin spread is the widest of the six phases,
+1,290.1 ps (six-phase) and 1,126.2 ps (4+2), and the worst path from an input
+985.5 ps and 911.5 ps. The pin spread is the widest of the six phases,
 without a clock tree or wires.
 
 | Build | Cells | Flops | Area | Worst setup slack | Total negative slack | Pin spread |
 |---|---|---|---|---|---|---|
-| `bvr_vrc_6p` | 90,986 | 11,225 | 12,387 um2 | +38.4 ps | 0 ps | 46.6 ps |
-| `bvr_vrc_4p2` | 102,964 | 12,791 | 14,043 um2 | +32.8 ps | 0 ps | 52.2 ps |
+| `bvr_vrc_6p` | 92,214 | 11,177 | 12,523 um2 | +34.7 ps | 0 ps | 50.3 ps |
+| `bvr_vrc_4p2` | 102,653 | 12,747 | 13,943 um2 | +32.8 ps | 0 ps | 52.2 ps |
 
 `python3 syn/breakdown.py 6p` (or `4p2`) gives the breakdown by unit below,
-measured before the DPWM's error requests and the estimator's abort handling
-took their present form. It runs Yosys with the flow's synthesis steps and
+measured before the DPWM's error and pre-start requests and the estimator's
+abort and group-begin handling took their present form. It runs Yosys with the flow's synthesis steps and
 the ASAP7 slow-corner liberty but keeps the hierarchy, so nothing is shared
 or removed across unit boundaries and its totals (about 106,000 and 122,000
 cells) sit above those of `make synth`. It takes 10 to 25 minutes per build
@@ -371,17 +371,19 @@ reset has only an inverted output, and buffers add about 7,000 cells.
 
 Both builds are above 40,000 cells, so `make pnr` lays the design out unit by
 unit. The table below gives the routed figures of the layouts that `make pnr`
-has finished on the present RTL of each unit (slack in ps). The `bvr_seq`,
-`bvr_comp` and `bvr_pwrest` layouts were run before the constraints gained
-the pin loads, the gate-pin window and the pin groups, which apply only to
-ports on the pins of the chip, and these units have none.
+has finished on the present RTL and constraints of each unit (slack in ps).
+In a unit layout, every output that `bvr_top` passes to a pin of the chip
+carries the pin load. The `bvr_comp` layout was run before the constraints
+gained the pin loads, the gate-pin window and the pin groups, which set
+nothing for a unit without chip pins.
 
 | Unit | Build | Routed cells | Flops | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed nets | Verdict |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `bvr_seq` | 6p | 4,875 | 302 | 591 um2 | +42.3 | +342.2 | +13.3 | +30.3 | 0 | 5,312 of 5,312 | pass |
 | `bvr_seq` | 4p2 | 8,633 | 536 | 1,063 um2 | +33.5 | +329.9 | +18.4 | +32.2 | 0 | 9,411 of 9,411 | pass |
 | `bvr_comp` | 6p | 6,913 | 489 | 860 um2 | +550.5 | +859.4 | +10.6 | +30.0 | 0 | 7,317 of 7,317 | pass |
-| `bvr_pwrest` | 6p | 29,710 | 2,917 | 3,923 um2 | +28.4 | +198.4 | +55.6 | +33.4 | 0 | 32,275 of 32,275 | pass |
+| `bvr_pwrest` | 6p | 29,783 | 2,917 | 3,930 um2 | +21.4 | +196.1 | +66.3 | +33.4 | 0 | 32,347 of 32,347 | pass |
+| `bvr_pwrest` | 4p2 | 33,614 | 3,189 | 4,396 um2 | +38.4 | +207.3 | +67.3 | +29.3 | 0 | 36,311 of 36,311 | pass |
 | `bvr_dpwm` | 6p | 13,374 | 1,797 | 1,891 um2 | +4.8 | +50.6 | +25.9 | +24.2 | 0 | 15,385 of 15,385 | pass |
 | `bvr_dpwm` | 4p2 | 13,615 | 1,771 | 1,909 um2 | +5.8 | +49.7 | +29.6 | +24.1 | 0 | 15,623 of 15,623 | pass |
 
@@ -397,7 +399,7 @@ the pin-to-pin checks.
 | 4p2 | WC | 83.5 | 81.3 | 86.6 | 79.3 | 76.8 | 78.7 |
 | 4p2 | BC | 35.0 | 32.4 | 34.8 | 36.6 | 31.6 | 30.0 |
 
-The other 10 layouts have no figures on the present RTL. `bvr_frontend` in
+The other 9 layouts have no figures on the present RTL. `bvr_frontend` in
 both builds and `bvr_protect` six-phase passed on an earlier RTL and are not
 counted.
 
@@ -414,17 +416,15 @@ The figures below were measured by `make gls` on the netlists of
 ### 6.6 Coverage, proofs and mutants
 
 The figures below come from one run of `.ci/run` from a clean clone with an
-empty HOME on this 8-core machine (`JOBS` 8), while three unit layouts and a
-synthesis shared it. It passed in about 3,220 s: `lint` 12 s, `elab` 15 s,
-`make test` 2,876 s (289 tests, 284 passed and the five listed known failures
-matched their entries), `make mutants` 233 s, `make coverage` 5 s and
-`make formal` 81 s. The builds and runs of `make test` add up to 19,579 s
-under that load.
+empty HOME on this 8-core machine (`JOBS` 8), while unit layouts shared it.
+It passed in 3,324 s: `lint` 8 s, `elab` 11 s, `make test` 2,875 s (299 tests,
+294 passed and the five listed known failures matched their entries),
+`make mutants` 341 s, `make coverage` 4 s and `make formal` 80 s.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line coverage of the RTL, total | 99.5% (2,469 of 2,481) | 90% |
-| Branch coverage of the RTL, total | 99.1% (2,981 of 3,008) | 90% |
+| Line coverage of the RTL, total | 99.5% (2,471 of 2,483) | 90% |
+| Branch coverage of the RTL, total | 99.1% (2,984 of 3,010) | 90% |
 | Lowest unit, lines and branches | dpwm 97.2% and 97.1% | 90% in every unit |
 | Cover points of the verification plan | 106 of 106 hit | every point |
 | Exclusions | none | each with its reason |
@@ -498,17 +498,25 @@ Other open points:
   start always answers in the high-side pulse with the present lead (24
   cycles) and converter latency (16 cycles at most). A phase-set change in
   mid-period, which the design never makes, is off 360/N until the next
-  boundary.
+  boundary. The pre-start request of the DPWM unit testbench meets two such
+  cases that the top level never makes: a start whose offset moves behind
+  the period counter in mid-period gets no pre-start request, and with
+  `IPH_LEAD` 0 a phase shed at a boundary still runs the pulse it has
+  latched, without its pre-start sample.
+- A pre-start request with a large `IPH_LEAD` (about 150 cycles or more) at
+  high duty can fall within 16 cycles of the previous pulse's mid-pulse
+  request, which then ends that conversion as stale. The Interface
+  Specification sets no upper limit on `IPH_LEAD`. The reset value is 24.
 - Started into 60 A from a charged 0.8 V output, the output still falls to
   0.668 V in soft start, which runs at one eighth of the error gain.
 - The frozen-converter check keeps its averaged duty movement and holds for
   12 samples, because the plain form false-trips on the reset banks.
-- Layouts: `make pnr` has laid out 6 of the 16 unit layouts on the present
-  RTL, all passing (`bvr_seq` and `bvr_dpwm` in both builds, `bvr_comp` and
-  `bvr_pwrest` six-phase, section 6.4). The other 10, the 4+2 `bvr_pwrest`
-  among them, have not finished on the present RTL. The six-phase
-  `bvr_pwrest` layout took about two and a half hours here while other work
-  shared the machine.
+- Layouts: `make pnr` has laid out 7 of the 16 unit layouts on the present
+  RTL, all passing (`bvr_seq`, `bvr_dpwm` and `bvr_pwrest` in both builds,
+  `bvr_comp` six-phase, section 6.4). The other 9 have not been run on the
+  present RTL. A `bvr_pwrest` layout takes about two hours here while other
+  work shares the machine, and routing `bvr_regs` had not converged after
+  half an hour.
 - The cell count of `make synth` is far above the planning estimate of
   30,000 to 40,000, for the reasons given with the breakdown by unit in
   section 6.4. Merging the estimator's staging copies (about 80 flops) and
@@ -518,6 +526,19 @@ Other open points:
   (`dv/tb/gls_flops.v`), because Verilator 5.052 races the ASAP7 sequential
   UDP tables. The Icarus run uses the PDK's own models.
 - The 4+2 load steps and latency run with the testbench coefficient banks.
+- The top-level `ERR_ADV` random tests draw values from 28 to 57 (six-phase)
+  and 28 to 84 (4+2). Only the DPWM unit tests reach 0 and 255.
+- The preset assertion accepts a preset formed from the previous input
+  sample at any time, not only within the cycles after a new sample in which
+  the sequencer can still hold the old one.
+- An abort in the boundary cycle that closes a window wins over the close, so
+  that window is not reported and stays current for one more period. The
+  Interface Specification does not state this case, which the top level
+  never makes (aborts come at least one cycle after a boundary).
+- A known-failure entry for a test that is in no list is ignored without a
+  message. The port-to-phase pattern of the gate and fine-code pins is
+  written twice, in `syn/constraints.sdc` and in `syn/pin_spread.tcl`,
+  because the flow's later steps read a rewritten SDC without its procedures.
 - The 4+2 race tests cover the front-end registers and rail B's `VSET`,
   `SHED` and commit (`4p2 race_vset_b`, `race_shed_b`, `race_commit_b`), not
   rail A's.
