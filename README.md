@@ -384,20 +384,21 @@ nothing for a unit without chip pins.
 | `bvr_comp` | 6p | 6,913 | 489 | 860 um2 | +550.5 | +859.4 | +10.6 | +30.0 | 0 | 7,317 of 7,317 | pass |
 | `bvr_pwrest` | 6p | 29,783 | 2,917 | 3,930 um2 | +21.4 | +196.1 | +66.3 | +33.4 | 0 | 32,347 of 32,347 | pass |
 | `bvr_pwrest` | 4p2 | 33,614 | 3,189 | 4,396 um2 | +38.4 | +207.3 | +67.3 | +29.3 | 0 | 36,311 of 36,311 | pass |
-| `bvr_dpwm` | 6p | 13,374 | 1,797 | 1,891 um2 | +4.8 | +50.6 | +25.9 | +24.2 | 0 | 15,385 of 15,385 | pass |
-| `bvr_dpwm` | 4p2 | 13,615 | 1,771 | 1,909 um2 | +5.8 | +49.7 | +29.6 | +24.1 | 0 | 15,623 of 15,623 | pass |
+| `bvr_dpwm` | 6p | 13,707 | 1,749 | 1,914 um2 | -1.2 | +50.1 | +20.0 | +22.2 | 0 | 15,674 of 15,674 | fail, setup WC |
+| `bvr_dpwm` | 4p2 | 13,366 | 1,727 | 1,874 um2 | +0.9 | +52.0 | +25.9 | +26.6 | 0 | 15,333 of 15,333 | pass |
 
 The table below gives the worst arrival spread of each phase's gate and
 fine-code pins in the two `bvr_dpwm` layouts, in ps, against the one-tick
 budget of 97.66 ps. The worst setup slack at WC of both layouts is that of
-the pin-to-pin checks.
+the pin-to-pin checks, and the six-phase layout misses one of them by 1.2 ps
+although every phase stays under one tick.
 
 | Build | Corner | Phase 0 | Phase 1 | Phase 2 | Phase 3 | Phase 4 | Phase 5 |
 |---|---|---|---|---|---|---|---|
-| 6p | WC | 77.9 | 78.3 | 83.1 | 74.8 | 87.6 | 64.4 |
-| 6p | BC | 31.9 | 33.6 | 33.5 | 33.0 | 38.4 | 27.0 |
-| 4p2 | WC | 83.5 | 81.3 | 86.6 | 79.3 | 76.8 | 78.7 |
-| 4p2 | BC | 35.0 | 32.4 | 34.8 | 36.6 | 31.6 | 30.0 |
+| 6p | WC | 95.3 | 90.5 | 83.4 | 88.4 | 87.1 | 81.2 |
+| 6p | BC | 41.2 | 38.3 | 34.8 | 35.7 | 36.6 | 32.3 |
+| 4p2 | WC | 82.7 | 66.1 | 91.6 | 91.5 | 79.8 | 72.5 |
+| 4p2 | BC | 35.7 | 28.1 | 37.1 | 37.3 | 36.2 | 29.4 |
 
 The other 9 layouts have no figures on the present RTL. `bvr_frontend` in
 both builds and `bvr_protect` six-phase passed on an earlier RTL and are not
@@ -512,8 +513,10 @@ Other open points:
 - The frozen-converter check keeps its averaged duty movement and holds for
   12 samples, because the plain form false-trips on the reset banks.
 - Layouts: `make pnr` has laid out 7 of the 16 unit layouts on the present
-  RTL, all passing (`bvr_seq`, `bvr_dpwm` and `bvr_pwrest` in both builds,
-  `bvr_comp` six-phase, section 6.4). The other 9 have not been run on the
+  RTL (`bvr_seq`, `bvr_dpwm` and `bvr_pwrest` in both builds, `bvr_comp`
+  six-phase, section 6.4). All pass except the six-phase `bvr_dpwm`, which
+  misses a pin-to-pin check by 1.2 ps at WC (worst spread 95.3 ps on phase 0,
+  under the one-tick budget), so `make pnr` fails on it. The other 9 have not been run on the
   present RTL. A `bvr_pwrest` layout takes about two hours here while other
   work shares the machine, and routing `bvr_regs` had not converged after
   half an hour.
@@ -550,7 +553,8 @@ Other open points:
   feed the edge scheduler and the ASAP7 flop with asynchronous reset has only
   an inverted output, so before layout the gate pins switch about 106 ps
   after their fine codes. The layout's timing repair pulls them within the
-  85 ps pin-to-pin checks with a few ps to spare at WC (section 6.4).
+  85 ps pin-to-pin checks with +0.9 ps to spare at WC in the 4+2 DPWM
+  layout, and misses them by 1.2 ps in the six-phase one (section 6.4).
   Only the setup form of these checks can be used, so the repair can speed up
   a late pin but never delay an early one. A flop per gate pin that drives
   only the pin would remove the gap and is not built. The 5 fF load also
