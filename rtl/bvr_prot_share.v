@@ -216,8 +216,10 @@ module bvr_prot_share #(
             end
           end
 
-          // Clamp again in case the shift or limit moved after the integral
-          if (stage_vld_q[6]) begin
+          // Clamp again in case the shift or limit moved after the integral.
+          // A phase added after the snapshot keeps its cleared trim, because
+          // this run formed no difference for it.
+          if (stage_vld_q[6] && on_s5_q) begin
             if (total > limit_ext) begin
               trim_q <= -limit_q;
             end else if (total < -limit_ext) begin
