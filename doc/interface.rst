@@ -706,9 +706,10 @@ with ``AUTO`` set, the filtered rail current ``acc >>> 4`` sets it, where
 reset in every rail state. One phase is added when the filtered current
 exceeds ``N * ADD_THR``, and one phase is shed after it has stayed below
 ``(N - 1) * SHED_THR`` for ``DWELL`` periods. All phases are added at once when
-the error leaves ``+-ERR_BAND``. With ``AUTO`` clear and ``FORCE_N`` zero, all
-phases switch. A written ``FORCE_N`` is used from the boundary after the one
-at which it went live.
+the error leaves ``+-ERR_BAND`` (a sample counts at the first boundary cycle at
+or after its arrival at the sequencer, 2 cycles after its port valid). With
+``AUTO`` clear and ``FORCE_N`` zero, all phases switch. A written ``FORCE_N``
+is used from the boundary after the one at which it went live.
 
 9. Dead-Time Store
 ==================
@@ -955,7 +956,9 @@ Error band                 Error sample of a rail in REGULATE with
                            reaches the compensator (2 cycles after its port
                            valid)
 Rail state                 Any state change, or any rail in SOFT_START
-Phase count, load band     Any change
+Phase count, load band     Any change. A change is seen in the cycle after
+                           its boundary, so it does not freeze that
+                           boundary's start or B.
 Set point                  A cycle in which a rail is in REGULATE and its
                            set-point code (``bvr_vset_code_o``) differs from
                            the code of the cycle before
