@@ -71,7 +71,6 @@ module bvr_prot_share #(
   // ---------------------------------------------------------------------------
   // Stage 2 pair sums and phase count
   // ---------------------------------------------------------------------------
-  reg  [           5:0] on_s2_q;
   reg  [          59:0] samp_s2_q;
   reg  [  3*PAIR_W-1:0] pair_s2_q;
   reg  [BVR_NACT_W-1:0] count_s2_q;
@@ -88,12 +87,10 @@ module bvr_prot_share #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      on_s2_q    <= 6'd0;
       samp_s2_q  <= 60'd0;
       pair_s2_q  <= {3 * PAIR_W{1'b0}};
       count_s2_q <= {BVR_NACT_W{1'b0}};
     end else if (stage_vld_q[1]) begin
-      on_s2_q <= on_s1_q;
       samp_s2_q <= samp_s1_q;
       pair_s2_q <= pair_next;
       count_s2_q <= {2'b00, on_s1_q[0]} + {2'b00, on_s1_q[1]} + {2'b00, on_s1_q[2]} +
@@ -153,11 +150,9 @@ module bvr_prot_share #(
       wire signed [      NI_W-1:0] samp_ext;
       wire signed [      NI_W-1:0] ni_next;
       reg signed  [      NI_W-1:0] ni_s3_q;
-      reg                          on_s3_q;
       reg signed  [    DIFF_W-1:0] diff_s4_q;
-      reg                          on_s4_q;
       reg signed  [   INTEG_W-1:0] acc_s5_q;
-      reg                          on_s5_q;
+      reg                          in_run_q;
       reg signed  [   INTEG_W-1:0] integ_q;
       wire signed [   INTEG_W-1:0] shifted;
       wire signed [   INTEG_W-1:0] prop;
@@ -178,15 +173,12 @@ module bvr_prot_share #(
       always @(posedge clk) begin
         if (stage_vld_q[2]) begin
           ni_s3_q <= ni_next;
-          on_s3_q <= on_s2_q[k];
         end
         if (stage_vld_q[3]) begin
           diff_s4_q <= ni_s3_q - $signed(sum_s3_q);
-          on_s4_q   <= on_s3_q;
         end
         if (stage_vld_q[4]) begin
           acc_s5_q <= integ_q + {{(INTEG_W - DIFF_W) {diff_s4_q[DIFF_W-1]}}, diff_s4_q};
-          on_s5_q  <= on_s4_q;
         end
       end
 
@@ -198,15 +190,24 @@ module bvr_prot_share #(
       assign total     = shifted + prop;
       assign limit_ext = {{(INTEG_W - BVR_TRIM_W) {1'b0}}, limit_q};
 
+      // A run writes only a phase that was switching on a running rail in the
+      // boundary cycle and has been since. A phase added later has no
+      // difference in this run, and a phase cleared meanwhile stays cleared.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          integ_q <= {INTEG_W{1'b0}};
-          trim_q  <= {BVR_TRIM_W{1'b0}};
+          in_run_q <= 1'b0;
+          integ_q  <= {INTEG_W{1'b0}};
+          trim_q   <= {BVR_TRIM_W{1'b0}};
         end else if (!keep) begin
-          integ_q <= {INTEG_W{1'b0}};
-          trim_q  <= {BVR_TRIM_W{1'b0}};
+          in_run_q <= 1'b0;
+          integ_q  <= {INTEG_W{1'b0}};
+          trim_q   <= {BVR_TRIM_W{1'b0}};
         end else begin
-          if (stage_vld_q[5] && on_s5_q) begin
+          if (period_i) begin
+            in_run_q <= 1'b1;
+          end
+
+          if (stage_vld_q[5] && in_run_q) begin
             if (acc_s5_q > $signed(bound_q)) begin
               integ_q <= bound_q;
             end else if (acc_s5_q < -$signed(bound_q)) begin
@@ -216,10 +217,8 @@ module bvr_prot_share #(
             end
           end
 
-          // Clamp again in case the shift or limit moved after the integral.
-          // A phase added after the snapshot keeps its cleared trim, because
-          // this run formed no difference for it.
-          if (stage_vld_q[6] && on_s5_q) begin
+          // Clamp again in case the shift or limit moved after the integral
+          if (stage_vld_q[6] && in_run_q) begin
             if (total > limit_ext) begin
               trim_q <= -limit_q;
             end else if (total < -limit_ext) begin
