@@ -211,6 +211,17 @@ module feprot_env #(
   int              trim_due;
   int              irail_expect    [   RAILS];
   int              irail_due;
+  bit        [5:0] snapshot_on;
+  bit        [5:0] snapshot_run;
+  bit        [5:0] cleared_since;
+  int              snapshot_sum    [   RAILS];
+
+  // Boundary moves
+  bit              boundary_test;
+  int              move_at         [   RAILS];
+  logic      [1:0] move_to         [   RAILS];
+  int              restart_at      [   RAILS];
+  int              count_next      [   RAILS];
 
   // Coverage of the stimulus
   int              cov_err;
@@ -222,6 +233,9 @@ module feprot_env #(
   int              cov_fault       [       4];
   int              cov_trim;
   int              cov_trim_limit;
+  int              cov_added;
+  int              cov_rejoined;
+  int              cov_stopped;
 
   // ADC pending answers, one slot per channel and cycle offset
   int              err_base        [   RAILS];
@@ -441,7 +455,15 @@ module feprot_env #(
              irail_expect[r]
              ));
     end
-    if (cycle == trim_due) trim_expect = trim_pending;
+    if (cycle == trim_due) begin
+      trim_expect = trim_pending;
+      for (int k = 0; k < 6; k++) begin
+        bit on_now = phase_on[k] && run[rail_of(k)];
+        if (on_now && !snapshot_on[k] && snapshot_sum[rail_of(k)] != 0) cov_added++;
+        if (on_now && snapshot_run[k] && cleared_since[k]) cov_rejoined++;
+        if (!on_now && snapshot_run[k]) cov_stopped++;
+      end
+    end
     for (int k = 0; k < 6; k++) begin
       if (sext(32'(prot_trim[k*10+:10]), 10) != trim_expect[k])
         fail($sformatf(
@@ -506,7 +528,13 @@ module feprot_env #(
           end
         end
         irail_expect[r] = sum;
+        snapshot_sum[r] = sum;
         for (int k = 0; k < 6; k++) begin
+          if (rail_of(k) == r) begin
+            snapshot_on[k]   = phase_on[k];
+            snapshot_run[k]  = phase_on[k] && run[r];
+            cleared_since[k] = 0;
+          end
           if (rail_of(k) == r && phase_on[k] && run[r]) begin
             int shifted;
             int total;
@@ -529,10 +557,14 @@ module feprot_env #(
       irail_due = cycle + 3;
       trim_due  = cycle + 7;
     end
+
+    // A clear also drops the trim of the run in flight
     for (int k = 0; k < 6; k++) begin
       if (!(phase_on[k] && run[rail_of(k)])) begin
         integ[k] = 0;
         trim_expect[k] = 0;
+        trim_pending[k] = 0;
+        cleared_since[k] = 1;
       end
       if (fe_iph_vld[k] && !fe_iph_pre[k]) mid[k] = sext(32'(fe_iph[k*10+:10]), 10);
     end
@@ -541,6 +573,59 @@ module feprot_env #(
   // ===========================================================================
   // Stimulus of one cycle
   // ===========================================================================
+  function automatic logic [1:0] pick_state();
+    int pick = $urandom_range(9);
+    return (pick < 1) ? OFF : ((pick < 2) ? FAULT : ((pick < 4) ? SOFT_START : REGULATE));
+  endfunction
+
+  task automatic set_state(int r, logic [1:0] value);
+    state[r*2+:2] = value;
+    run[r] = value == SOFT_START || value == REGULATE;
+  endtask
+
+  // The sequencer's count loads on the period strobe, so the phase set follows
+  // the state of the boundary cycle one cycle later. The rail state can move
+  // in any cycle, and a rail disabled and enabled again within a few cycles
+  // restarts with its phases still switching.
+  task automatic boundary_moves(int phase_in_period);
+    for (int r = 0; r < RAILS; r++) begin
+      if (phase_in_period == 0) begin
+        int pick = $urandom_range(7);
+        move_at[r]    = -1;
+        restart_at[r] = -1;
+        if (pick == 0) begin
+          move_at[r] = cycle;
+          move_to[r] = pick_state();
+        end else if (pick == 1) begin
+          move_at[r] = cycle + 1 + $urandom_range(7);
+          move_to[r] = pick_state();
+        end else if (pick == 2 && run[r]) begin
+          move_at[r]    = cycle + $urandom_range(8);
+          move_to[r]    = OFF;
+          restart_at[r] = move_at[r] + 2 + $urandom_range(2);
+        end
+        if (cycle == move_at[r]) set_state(r, move_to[r]);
+
+        case (state[r*2+:2])
+          SOFT_START: count_next[r] = nfull_of(r);
+          REGULATE: begin
+            count_next[r] = int'(nactive[r*3+:3]);
+            if (pick == 3 || count_next[r] == 0) count_next[r] = 1 + $urandom_range(nfull_of(r) - 1);
+          end
+          default: count_next[r] = 0;
+        endcase
+      end else begin
+        if (cycle == move_at[r]) set_state(r, move_to[r]);
+        if (cycle == restart_at[r]) set_state(r, SOFT_START);
+      end
+
+      if (phase_in_period == 1) begin
+        nactive[r*3+:3] = 3'(count_next[r]);
+        for (int i = 0; i < nfull_of(r); i++) phase_on[first_of(r)+i] = i < count_next[r];
+      end
+    end
+  endtask
+
   task automatic drive();
     int phase_in_period = cycle % PERIOD;
 
@@ -561,6 +646,7 @@ module feprot_env #(
         for (int i = 0; i < nfull_of(r); i++) phase_on[first_of(r)+i] = i < n;
       end
     end
+    if (boundary_test) boundary_moves(phase_in_period);
 
     // Slow drift of the measured quantities
     if (phase_in_period == 0) begin
@@ -735,12 +821,22 @@ module feprot_env #(
     cov_shoot       = 0;
     cov_trim        = 0;
     cov_trim_limit  = 0;
+    cov_added       = 0;
+    cov_rejoined    = 0;
+    cov_stopped     = 0;
+    snapshot_on     = '0;
+    snapshot_run    = '0;
+    cleared_since   = '0;
     foreach (cov_fault[b]) cov_fault[b] = 0;
     for (int r = 0; r < RAILS; r++) begin
       fault_expect[r] = '0;
       ov_last[r]      = 0;
       uv_run[r]       = 0;
       irail_expect[r] = 0;
+      snapshot_sum[r] = 0;
+      move_at[r]      = -1;
+      restart_at[r]   = -1;
+      count_next[r]   = nfull_of(r);
       err_base[r]     = 0;
       nactive_last[r] = nfull_of(r);
       state_last[r]   = 2'd0;
@@ -766,10 +862,13 @@ module feprot_env #(
   endtask
 
   initial begin
-    int seed;
-    int cycles;
+    int    seed;
+    int    cycles;
+    string test;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test)) test = "feprot_smoke";
+    boundary_test = test == "feprot_boundary";
     if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 200000;
     void'($urandom(seed * 7 + RAILS));
     done     = 0;
@@ -828,6 +927,13 @@ module feprot_env #(
            cov_fault[2],
            cov_fault[3]
            ));
+    end
+    if (boundary_test) begin
+      if (cov_added == 0 || cov_rejoined == 0 || cov_stopped == 0)
+        fail($sformatf("boundary moves missed a case: added %0d rejoined %0d stopped %0d",
+                       cov_added, cov_rejoined, cov_stopped));
+      $display("RAILS=%0d: trims checked on %0d added, %0d rejoined and %0d stopped phases", RAILS,
+               cov_added, cov_rejoined, cov_stopped);
     end
     $display("RAILS=%0d: %0d error samples, %0d rejects, %0d cuts, %0d shoot, %0d errors", RAILS,
              cov_err, cov_rej, cov_cut, cov_shoot, errors);

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_feprot.sv : front end and protection smoke test
+// tb_feprot.sv : front end and protection unit testbench
 // =============================================================================
 
 `include "bvr_frontend_chk.sv"
@@ -36,7 +36,7 @@ module tb_feprot;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "feprot_smoke";
-    if (test != "feprot_smoke") begin
+    if (test != "feprot_smoke" && test != "feprot_boundary") begin
       $display("TEST %s FAILED: unknown test", test);
       $finish;
     end
