@@ -28,6 +28,7 @@ module bvr_protect_chk #(
 );
 
   localparam int IRAIL_DELAY = 3;
+  localparam int TRIM_DELAY = 7;
   localparam int FAULT_STAGE = 3;
   localparam int TRIM_MAX = 511;
 
@@ -51,11 +52,18 @@ module bvr_protect_chk #(
 
   // Period history kept in flops cleared by reset, so the cycles right after
   // reset do not compare against strobes seen while in reset
-  logic [IRAIL_DELAY-1:0] period_hist;
+  logic [TRIM_DELAY-1:0] period_hist;
+  logic [           5:0] snapshot_on;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) period_hist <= '0;
-    else period_hist <= {period_hist[IRAIL_DELAY-2:0], bvr_dpwm_period_i};
+    else period_hist <= {period_hist[TRIM_DELAY-2:0], bvr_dpwm_period_i};
+  end
+
+  // Phases of the sharing run in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snapshot_on <= '0;
+    else if (bvr_dpwm_period_i) snapshot_on <= bvr_seq_phase_on_i;
   end
 
   a_irail_timing :
@@ -129,6 +137,11 @@ module bvr_protect_chk #(
     ) == 2'd0 || $past(
         bvr_seq_state_i[RAIL*2+:2]
     ) == 2'd3 |-> bvr_prot_trim_o[k*10+:10] == 10'd0);
+
+    a_trim_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bvr_prot_trim_o[k*10+:10] != $past(bvr_prot_trim_o[k*10+:10]) |->
+        bvr_prot_trim_o[k*10+:10] == 10'd0 || (period_hist[TRIM_DELAY-1] && snapshot_on[k]));
   end
 
   // ---------------------------------------------------------------------------
