@@ -650,6 +650,7 @@ module tb_top;
 `include "tests_err_adv.svh"
 `include "tests_rej_begin.svh"
 `include "tests_iph_lead.svh"
+`include "tests_share_add.svh"
 `endif
 
 endmodule
