@@ -109,7 +109,7 @@ module bvr_protect #(
           shoot_q[k]                    <= 1'b0;
           shoot_cnt_q                   <= {BVR_CNT16_W{1'b0}};
         end else begin
-          oc_cut_q[k] <= raw_over & bvr_seq_phase_on_i[k];
+          oc_cut_q[k] <= raw_over;
 
           if (bvr_dpwm_period_i) begin
             persist_q    <= persist_next;
@@ -243,8 +243,10 @@ module bvr_protect #(
   // Every rail pipeline starts on the same strobe
   assign bvr_prot_irail_vld_o = irail_vld[0];
 
-  // The raw pre-start tag and the sequencer count are not needed: every raw
-  // sample can cut, and the sharing count is taken from the switching phases.
+  // A raw sample cuts whether or not its phase is in the switching set, since a
+  // phase shed at a boundary still finishes the pulse it started. The raw
+  // pre-start tag is not needed, and the sharing count is taken from the
+  // switching phases rather than the sequencer count.
   wire unused_inputs = &{1'b0, bvr_fe_iph_raw_pre_i, bvr_seq_nactive_i, irail_vld};
 
 endmodule
