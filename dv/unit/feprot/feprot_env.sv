@@ -222,6 +222,8 @@ module feprot_env #(
   logic      [1:0] move_to         [   RAILS];
   int              restart_at      [   RAILS];
   int              count_next      [   RAILS];
+  int              left_at         [       6];
+  bit        [5:0] shed_high;
 
   // Coverage of the stimulus
   int              cov_err;
@@ -236,6 +238,7 @@ module feprot_env #(
   int              cov_added;
   int              cov_rejoined;
   int              cov_stopped;
+  int              cov_left_cut;
 
   // ADC pending answers, one slot per channel and cycle offset
   int              err_base        [   RAILS];
@@ -478,8 +481,10 @@ module feprot_env #(
     oc_count = cnt_clr ? $countones(prot_oc_cut) : oc_count + $countones(prot_oc_cut);
     if (oc_count > 65535) oc_count = 65535;
     for (int k = 0; k < 6; k++) begin
-      cut_expect[k] = fe_iph_raw_vld[k] && phase_on[k] &&
+      cut_expect[k] = fe_iph_raw_vld[k] &&
           sext(32'(fe_iph_raw[k*10+:10]), 10) > sext(32'(oc_limit), 10);
+      if (cut_expect[k] && !phase_on[k] && left_at[k] >= 0 && cycle - left_at[k] < PERIOD)
+        cov_left_cut++;
     end
     shoot_expect    = (shoot_sync & shoot_last) & ~shoot_qual_last;
     shoot_qual_last = shoot_sync & shoot_last;
@@ -586,7 +591,9 @@ module feprot_env #(
   // The sequencer's count loads on the period strobe, so the phase set follows
   // the state of the boundary cycle one cycle later. The rail state can move
   // in any cycle, and a rail disabled and enabled again within a few cycles
-  // restarts with its phases still switching.
+  // restarts with its phases still switching. Half of the phases that leave
+  // the set get a conversion answered above OC_LIMIT just after, as the
+  // mid-pulse sample of a last pulse that crosses the boundary would be.
   task automatic boundary_moves(int phase_in_period);
     for (int r = 0; r < RAILS; r++) begin
       if (phase_in_period == 0) begin
@@ -621,7 +628,19 @@ module feprot_env #(
 
       if (phase_in_period == 1) begin
         nactive[r*3+:3] = 3'(count_next[r]);
-        for (int i = 0; i < nfull_of(r); i++) phase_on[first_of(r)+i] = i < count_next[r];
+        for (int i = 0; i < nfull_of(r); i++) begin
+          int k = first_of(r) + i;
+          bit on_next = i < count_next[r];
+          shed_high[k] = 0;
+          if (phase_on[k] && !on_next) begin
+            left_at[k] = cycle;
+            if ($urandom_range(1) != 0) begin
+              shed_high[k] = 1;
+              if (answer_at[2+k] <= cycle) next_req[2+k] = cycle;
+            end
+          end
+          phase_on[k] = on_next;
+        end
       end
     end
   endtask
@@ -643,7 +662,10 @@ module feprot_env #(
         if (state[r*2+:2] == OFF || state[r*2+:2] == FAULT) n = 0;
         run[r] = state[r*2+:2] == SOFT_START || state[r*2+:2] == REGULATE;
         nactive[r*3+:3] = 3'(n);
-        for (int i = 0; i < nfull_of(r); i++) phase_on[first_of(r)+i] = i < n;
+        for (int i = 0; i < nfull_of(r); i++) begin
+          phase_on[first_of(r)+i] = i < n;
+          left_at[first_of(r)+i]  = -1;
+        end
       end
     end
     if (boundary_test) boundary_moves(phase_in_period);
@@ -692,7 +714,12 @@ module feprot_env #(
         err_data[c*8+:8] = 8'(next_code(c, err_base[c], 8, 1));
       end else if (c < 8) begin
         iph_vld[c-2] = 1;
-        iph_data[(c-2)*10+:10] = 10'(next_code(c, iph_base[c-2], 10, 1));
+        if (shed_high[c-2] && answer_at[c] == cycle) begin
+          iph_data[(c-2)*10+:10] = 10'(int'(oc_limit) + 1 + int'($urandom_range(200)));
+          shed_high[c-2] = 0;
+        end else begin
+          iph_data[(c-2)*10+:10] = 10'(next_code(c, iph_base[c-2], 10, 1));
+        end
       end else if (c == 8) begin
         vin_vld  = 1;
         vin_data = 12'(next_code(c, vin_base, 12, 0));
@@ -824,6 +851,8 @@ module feprot_env #(
     cov_added       = 0;
     cov_rejoined    = 0;
     cov_stopped     = 0;
+    cov_left_cut    = 0;
+    shed_high       = '0;
     snapshot_on     = '0;
     snapshot_run    = '0;
     cleared_since   = '0;
@@ -847,6 +876,7 @@ module feprot_env #(
       integ[k]        = 0;
       trim_expect[k]  = 0;
       trim_pending[k] = 0;
+      left_at[k]      = -1;
       iph_base[k]     = -200 + 80 * k;
     end
     for (int c = 0; c < CHANNELS; c++) begin
@@ -929,11 +959,14 @@ module feprot_env #(
            ));
     end
     if (boundary_test) begin
-      if (cov_added == 0 || cov_rejoined == 0 || cov_stopped == 0)
-        fail($sformatf("boundary moves missed a case: added %0d rejoined %0d stopped %0d",
-                       cov_added, cov_rejoined, cov_stopped));
+      if (cov_added == 0 || cov_rejoined == 0 || cov_stopped == 0 || cov_left_cut == 0)
+        fail($sformatf(
+             "boundary moves missed a case: added %0d rejoined %0d stopped %0d cut after leaving %0d",
+             cov_added, cov_rejoined, cov_stopped, cov_left_cut));
       $display("RAILS=%0d: trims checked on %0d added, %0d rejoined and %0d stopped phases", RAILS,
                cov_added, cov_rejoined, cov_stopped);
+      $display("RAILS=%0d: %0d cuts of phases that left the set at the last boundary", RAILS,
+               cov_left_cut);
     end
     $display("RAILS=%0d: %0d error samples, %0d rejects, %0d cuts, %0d shoot, %0d errors", RAILS,
              cov_err, cov_rej, cov_cut, cov_shoot, errors);
