@@ -93,7 +93,7 @@ module bvr_protect_chk #(
 
     a_oc_cut :
     assert property (@(posedge clk) disable iff (!rst_n) bvr_prot_oc_cut_o[k] == $past(
-        bvr_fe_iph_raw_vld_i[k] && bvr_seq_phase_on_i[k] && $signed(
+        bvr_fe_iph_raw_vld_i[k] && $signed(
             bvr_fe_iph_raw_i[k*10+:10]
         ) > $signed(
             bvr_regs_oc_limit_i
