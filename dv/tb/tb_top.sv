@@ -649,6 +649,7 @@ module tb_top;
 `include "tests_abort_hold.svh"
 `include "tests_err_adv.svh"
 `include "tests_rej_begin.svh"
+`include "tests_oc_shed.svh"
 `include "tests_iph_lead.svh"
 `endif
 
