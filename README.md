@@ -333,20 +333,21 @@ flow flattens each build, so its report gives no breakdown by unit. The worst
 setup slack is that of the 85 ps pin-to-pin checks that keep each phase's
 gate and fine-code pins inside the one-tick budget of the Interface
 Specification, section 2.2. The worst register-to-register path keeps
-1,290.1 ps (six-phase) and 1,126.2 ps (4+2), and the worst path from an input
-985.5 ps and 911.5 ps. The pin spread is the widest of the six phases,
+1,231.6 ps (six-phase) and 1,132.3 ps (4+2), and the worst path from an input
+908.5 ps and 907.1 ps. The pin spread is the widest of the six phases,
 without a clock tree or wires.
 
 | Build | Cells | Flops | Area | Worst setup slack | Total negative slack | Pin spread |
 |---|---|---|---|---|---|---|
-| `bvr_vrc_6p` | 92,214 | 11,177 | 12,523 um2 | +34.7 ps | 0 ps | 50.3 ps |
-| `bvr_vrc_4p2` | 102,653 | 12,747 | 13,943 um2 | +32.8 ps | 0 ps | 52.2 ps |
+| `bvr_vrc_6p` | 91,550 | 11,159 | 12,409 um2 | +28.6 ps | 0 ps | 56.4 ps |
+| `bvr_vrc_4p2` | 102,303 | 12,729 | 13,958 um2 | +31.9 ps | 0 ps | 53.1 ps |
 
 `python3 syn/breakdown.py 6p` (or `4p2`) gives the breakdown by unit below,
-measured before the DPWM's error and pre-start requests and the estimator's
-abort and group-begin handling took their present form. It runs Yosys with the flow's synthesis steps and
-the ASAP7 slow-corner liberty but keeps the hierarchy, so nothing is shared
-or removed across unit boundaries and its totals (about 106,000 and 122,000
+measured before the present form of the DPWM's error and pre-start
+requests, the estimator's abort and group-begin handling, and the sharing
+loop and overcurrent cut of `bvr_protect`. It runs Yosys with the flow's
+synthesis steps and the ASAP7 slow-corner liberty but keeps the hierarchy, so
+nothing is shared or removed across unit boundaries and its totals (about 106,000 and 122,000
 cells) sit above those of `make synth`. It takes 10 to 25 minutes per build
 and is not part of CI.
 
@@ -384,6 +385,8 @@ nothing for a unit without chip pins.
 | `bvr_comp` | 6p | 6,913 | 489 | 860 um2 | +550.5 | +859.4 | +10.6 | +30.0 | 0 | 7,317 of 7,317 | pass |
 | `bvr_pwrest` | 6p | 29,783 | 2,917 | 3,930 um2 | +21.4 | +196.1 | +66.3 | +33.4 | 0 | 32,347 of 32,347 | pass |
 | `bvr_pwrest` | 4p2 | 33,614 | 3,189 | 4,396 um2 | +38.4 | +207.3 | +67.3 | +29.3 | 0 | 36,311 of 36,311 | pass |
+| `bvr_protect` | 6p | 12,174 | 999 | 1,539 um2 | +424.2 | +784.1 | +24.9 | +36.0 | 0 | 13,029 of 13,029 | pass |
+| `bvr_protect` | 4p2 | 12,809 | 1,024 | 1,609 um2 | +510.9 | +800.7 | +25.0 | +34.3 | 0 | 13,703 of 13,703 | pass |
 | `bvr_dpwm` | 6p | 13,707 | 1,749 | 1,914 um2 | -1.2 | +50.1 | +20.0 | +22.2 | 0 | 15,674 of 15,674 | fail, setup WC |
 | `bvr_dpwm` | 4p2 | 13,366 | 1,727 | 1,874 um2 | +0.9 | +52.0 | +25.9 | +26.6 | 0 | 15,333 of 15,333 | pass |
 
@@ -400,9 +403,8 @@ although every phase stays under one tick.
 | 4p2 | WC | 82.7 | 66.1 | 91.6 | 91.5 | 79.8 | 72.5 |
 | 4p2 | BC | 35.7 | 28.1 | 37.1 | 37.3 | 36.2 | 29.4 |
 
-The other 9 layouts have no figures on the present RTL. `bvr_frontend` in
-both builds and `bvr_protect` six-phase passed on an earlier RTL and are not
-counted.
+The other 7 layouts have no figures on the present RTL. `bvr_frontend` in
+both builds passed on an earlier RTL and is not counted.
 
 ### 6.5 Gate-level checks
 
@@ -489,6 +491,33 @@ Other open points:
 - The optimizer reference model does not derive the optimizer's hold itself.
   It takes a group flagged by the hold from the `PE_STATUS` read-back. It has
   no load bands either, so it does not predict band-change drops.
+- An optimizer start at the boundary at which the phase set changes takes its
+  group from the set of the period before, because the group is chosen in the
+  boundary cycle and the new set switches from the cycle after it. The
+  decision keeps that group to its end and through its reruns. From two
+  phases to six (six-phase), the group holds the HL edges of phases 0 and 1
+  and its delta is -32 where all six phases switch. From six to two, B and
+  the learned value are written to edges of phases that no longer switch.
+  The Interface Specification, section 11.1, does not say which phases are
+  the switching ones at that instant. Shown by a probe run, not in the test
+  lists, and not changed.
+- A rail that is disabled in mid-period keeps its phases in the switching
+  set up to the next boundary, because the active count changes only at
+  boundaries (Interface Specification, section 8.4). Each of its phases that
+  starts before that boundary runs one more high-side pulse, although section
+  8.1 says the phases stop at their next starts. The two sections disagree,
+  and neither the design nor the specification has been changed. Shown by a
+  probe run (six phases, enable dropped at count 10), not in the test lists.
+- A rail that stays OFF for a whole window still flags it when its active
+  count drops to 0, or its band changes, in the cycle after the window's
+  start boundary, because the estimator does not gate those two changes by
+  the rail state. Section 10.4 says such a rail adds no flag through its
+  phase count or band. Shown by a probe run (rail disabled in the last period
+  before a monitor window), not in the test lists.
+- With every error sample at 0 the compensator's output can fall by one tick
+  every few tens of periods, because the history shift rounds toward minus
+  infinity. `share_added_phase` and `share_added_phase_a` therefore commit a
+  bank that repeats the last output before they check the duty.
 - The first start of a phase on its new offset after a phase-set change
   (971 cycles at most) is proved by the `offset_bound_*` proofs and checked
   by the offset checker in every top-level test. The proof leaves out an
@@ -512,12 +541,12 @@ Other open points:
   0.668 V in soft start, which runs at one eighth of the error gain.
 - The frozen-converter check keeps its averaged duty movement and holds for
   12 samples, because the plain form false-trips on the reset banks.
-- Layouts: `make pnr` has laid out 7 of the 16 unit layouts on the present
-  RTL (`bvr_seq`, `bvr_dpwm` and `bvr_pwrest` in both builds, `bvr_comp`
-  six-phase, section 6.4). All pass except the six-phase `bvr_dpwm`, which
-  misses a pin-to-pin check by 1.2 ps at WC (worst spread 95.3 ps on phase 0,
-  under the one-tick budget), so `make pnr` fails on it. The other 9 have not been run on the
-  present RTL. A `bvr_pwrest` layout takes about two hours here while other
+- Layouts: `make pnr` has laid out 9 of the 16 unit layouts on the present
+  RTL (`bvr_seq`, `bvr_protect`, `bvr_dpwm` and `bvr_pwrest` in both builds,
+  `bvr_comp` six-phase, section 6.4). All pass except the six-phase
+  `bvr_dpwm`, which misses a pin-to-pin check by 1.2 ps at WC (worst spread
+  95.3 ps on phase 0, under the one-tick budget), so `make pnr` fails on it.
+  The other 7 have not been run on the present RTL. A `bvr_pwrest` layout takes about two hours here while other
   work shares the machine, and routing `bvr_regs` had not converged after
   half an hour.
 - The cell count of `make synth` is far above the planning estimate of
