@@ -419,16 +419,16 @@ The figures below were measured by `make gls` on the netlists of
 ### 6.6 Coverage, proofs and mutants
 
 The figures below come from one run of `.ci/run` from a clean clone with an
-empty HOME on this 8-core machine (`JOBS` 8), while unit layouts shared it.
-It passed in 3,324 s: `lint` 8 s, `elab` 11 s, `make test` 2,875 s (299 tests,
-294 passed and the five listed known failures matched their entries),
-`make mutants` 341 s, `make coverage` 4 s and `make formal` 80 s.
+empty HOME on this 8-core machine (`JOBS` 8), with nothing else running.
+It passed in 1,011 s: `lint` 3 s, `elab` 3 s, `make test` 823 s (307 tests,
+302 passed and the five listed known failures matched their entries),
+`make mutants` 138 s, `make coverage` 2 s and `make formal` 37 s.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line coverage of the RTL, total | 99.5% (2,471 of 2,483) | 90% |
-| Branch coverage of the RTL, total | 99.1% (2,984 of 3,010) | 90% |
-| Lowest unit, lines and branches | dpwm 97.2% and 97.1% | 90% in every unit |
+| Line coverage of the RTL, total | 99.5% (2,469 of 2,481) | 90% |
+| Branch coverage of the RTL, total | 99.2% (2,984 of 3,009) | 90% |
+| Lowest unit, lines and branches | dpwm 97.2% and 97.3% | 90% in every unit |
 | Cover points of the verification plan | 106 of 106 hit | every point |
 | Exclusions | none | each with its reason |
 | Proofs | 31 of 31 pass, all unbounded by induction | none undecided |
@@ -574,9 +574,11 @@ Other open points:
 - The 4+2 race tests cover the front-end registers and rail B's `VSET`,
   `SHED` and commit (`4p2 race_vset_b`, `race_shed_b`, `race_commit_b`), not
   rail A's.
-- CI misses its half-hour aim (section 6.6). The four runs over 1,000 s
-  (`6p opt_conv_20a`, `opt_conv_60a`, `4p2 opt_rail_b_off`,
-  `opt_rail_b_fault`) set the longest path.
+- CI meets its half-hour aim only when it has the machine to itself
+  (1,011 s, section 6.6). With two layouts sharing the 8 cores it has taken
+  about 55 minutes. The four longest runs (`6p opt_conv_20a` 736 s,
+  `4p2 opt_rail_b_off` 638 s, `opt_rail_b_fault` 631 s, `6p opt_conv_60a`
+  526 s) set its path.
 - The gate-pin spread holds with little margin. Each gate pin leaves its
   flop through a fanout buffer and an inverter, because the gate flops also
   feed the edge scheduler and the ASAP7 flop with asynchronous reset has only
