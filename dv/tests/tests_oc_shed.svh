@@ -122,11 +122,6 @@ endfunction
 // -----------------------------------------------------------------------------
 // Steps
 // -----------------------------------------------------------------------------
-task automatic oc_shed_wait_cnt(int count);
-  @(negedge clk);
-  while (int'(u_dut.bvr_dpwm_cnt) != count) @(negedge clk);
-endtask
-
 // Boundaries recorded after a cycle, waited for until there are enough
 task automatic oc_shed_wait_boundary(longint after, int nth, output longint boundary);
   int     index;
@@ -225,7 +220,7 @@ task automatic oc_shed_case(int rail, int phase, int full, bit shed, string name
   // Recording from mid-period, then the boundary of the case
   oc_shed_phase     = phase;
   oc_shed_shed_addr = rail_reg(rail, BVR_RREG_SHED);
-  oc_shed_wait_cnt(OC_SHED_START_CNT);
+  edge_wait_cnt(OC_SHED_START_CNT);
   oc_shed_clear();
   oc_shed_rec = 1'b1;
   if (shed) begin

@@ -157,8 +157,7 @@ task automatic share_wait_active(int rail, int count, string name);
 endtask
 
 task automatic share_write_at(int count, logic [11:0] addr, logic [31:0] data);
-  @(negedge clk);
-  while (int'(u_dut.bvr_dpwm_cnt) != count) @(negedge clk);
+  edge_wait_cnt(count);
   apb_write(addr, data);
 endtask
 
