@@ -48,8 +48,9 @@ The table below lists the findings.
        optimizer freezes.
      - High
      - Only a rail state change or soft start flags a window. A rail off or in
-       fault for the whole window adds no flag through its error, state,
-       phase count, band or set point, and gets no optimizer turn.
+       fault for the whole window adds no flag through its error, state or set
+       point, and gets no optimizer turn. A change of its phase count or band
+       still flags the window.
      - ``4p2 opt_rail_b_off`` and ``4p2 opt_rail_b_fault`` (rail A converges
        with no flagged window and rail B gets no turn),
        ``unit-pwrest pwrest_rails``, ``unit-dtopt dtopt_rails``

@@ -614,8 +614,10 @@ it goes live. In REGULATE the code follows later changes of ``TARGET`` at the
 same slew. A written ``TARGET`` goes live at a period boundary (section 12), and
 the sequencer acts on it at the following boundary, so the code takes its first
 step ``320 x SLEW + 1`` cycles after the value went live, and later steps
-``SLEW`` periods apart. Disabling a rail returns it to OFF, and its phases stop
-at their next starts.
+``SLEW`` periods apart. Disabling a rail returns it to OFF with a zero duty
+command, so a cycle latched after that has a high-side pulse of Dmin. Its
+phases run the cycles that they latch before the next boundary, at which ``N``
+becomes 0, and then stop at their next starts as shed phases do (section 3).
 
 8.2 Set point while stopped
 ---------------------------
@@ -698,12 +700,12 @@ takes the preset as described in section 6.4.
 8.4 Active phase count
 ----------------------
 
-The active count ``N`` changes only at period boundaries. It is 0 in OFF and
-FAULT and ``N_full`` in SOFT_START. In REGULATE a nonzero ``FORCE_N`` forces it
-(clamped to ``[1, N_full]``) from the first boundary in REGULATE. Otherwise,
-with ``AUTO`` set, the filtered rail current ``acc >>> 4`` sets it, where
-``acc += IRAIL - (acc >>> 4)`` at every ``IRAIL`` update. The filter runs from
-reset in every rail state. One phase is added when the filtered current
+The active count ``N`` changes only at period boundaries. It becomes 0 at the
+first boundary in OFF or FAULT and is ``N_full`` in SOFT_START. In REGULATE a
+nonzero ``FORCE_N`` forces it (clamped to ``[1, N_full]``) from the first
+boundary in REGULATE. Otherwise, with ``AUTO`` set, the filtered rail current
+``acc >>> 4`` sets it, where ``acc += IRAIL - (acc >>> 4)`` at every ``IRAIL``
+update. The filter runs from reset in every rail state. One phase is added when the filtered current
 exceeds ``N * ADD_THR``, and one phase is shed after it has stayed below
 ``(N - 1) * SHED_THR`` for ``DWELL`` periods. All phases are added at once when
 the error leaves ``+-ERR_BAND`` (a sample counts at the first boundary cycle at
@@ -943,10 +945,11 @@ no test.
 
 A window is flagged by any of the events below inside its settle or
 accumulated periods, or by its reject or load test. A rail that stays OFF or in
-FAULT for the whole window adds no flag through its error, state, phase count,
-band or set point. A window's span runs from the boundary cycle that starts its
-settle up to, and not including, the boundary cycle that ends it, and a
-monitor window's from its start boundary.
+FAULT for the whole window adds no flag through its error, state or set point,
+but a change of its phase count or band still flags the window. A window's
+span runs from the boundary cycle that starts its settle up to, and not
+including, the boundary cycle that ends it, and a monitor window's from its
+start boundary.
 
 =========================  ===================================================
 Source                     Condition

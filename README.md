@@ -501,19 +501,12 @@ Other open points:
   The Interface Specification, section 11.1, does not say which phases are
   the switching ones at that instant. Shown by a probe run, not in the test
   lists, and not changed.
-- A rail that is disabled in mid-period keeps its phases in the switching
-  set up to the next boundary, because the active count changes only at
-  boundaries (Interface Specification, section 8.4). Each of its phases that
-  starts before that boundary runs one more high-side pulse, although section
-  8.1 says the phases stop at their next starts. The two sections disagree,
-  and neither the design nor the specification has been changed. Shown by a
-  probe run (six phases, enable dropped at count 10), not in the test lists.
-- A rail that stays OFF for a whole window still flags it when its active
-  count drops to 0, or its band changes, in the cycle after the window's
-  start boundary, because the estimator does not gate those two changes by
-  the rail state. Section 10.4 says such a rail adds no flag through its
-  phase count or band. Shown by a probe run (rail disabled in the last period
-  before a monitor window), not in the test lists.
+- A rail's duty command falls to zero one cycle after the rail leaves
+  SOFT_START or REGULATE, because the compensator clears its registered output
+  on the rail's running flag. A phase that latches in the first cycle of OFF
+  or FAULT therefore takes the last duty and trim, where the Interface
+  Specification, sections 6.1 and 8.1, gives a zero command in OFF. Found by
+  reading the compensator and sequencer, not by a test.
 - With every error sample at 0 the compensator's output can fall by one tick
   every few tens of periods, because the history shift rounds toward minus
   infinity. `share_added_phase` and `share_added_phase_a` therefore commit a
