@@ -705,13 +705,13 @@ first boundary in OFF or FAULT and is ``N_full`` in SOFT_START. In REGULATE a
 nonzero ``FORCE_N`` forces it (clamped to ``[1, N_full]``) from the first
 boundary in REGULATE. Otherwise, with ``AUTO`` set, the filtered rail current
 ``acc >>> 4`` sets it, where ``acc += IRAIL - (acc >>> 4)`` at every ``IRAIL``
-update. The filter runs from reset in every rail state. One phase is added when the filtered current
-exceeds ``N * ADD_THR``, and one phase is shed after it has stayed below
-``(N - 1) * SHED_THR`` for ``DWELL`` periods. All phases are added at once when
-the error leaves ``+-ERR_BAND`` (a sample counts at the first boundary cycle at
-or after its arrival at the sequencer, 2 cycles after its port valid). With
-``AUTO`` clear and ``FORCE_N`` zero, all phases switch. A written ``FORCE_N``
-is used from the boundary after the one at which it went live.
+update. The filter runs from reset in every rail state. One phase is added when
+the filtered current exceeds ``N * ADD_THR``, and one phase is shed after it has
+stayed below ``(N - 1) * SHED_THR`` for ``DWELL`` periods. All phases are added
+at once when the error leaves ``+-ERR_BAND`` (a sample counts at the first
+boundary cycle at or after its arrival at the sequencer, 2 cycles after its port
+valid). With ``AUTO`` clear and ``FORCE_N`` zero, all phases switch. A written
+``FORCE_N`` is used from the boundary after the one at which it went live.
 
 9. Dead-Time Store
 ==================
