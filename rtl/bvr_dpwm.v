@@ -159,15 +159,24 @@ module bvr_dpwm #(
   // Period counter
   // ---------------------------------------------------------------------------
   reg  [BVR_CNT_W-1:0] cnt_q;
+  reg                  period_q;
   wire                 cnt_wrap = (cnt_q == LAST_CNT);
   wire [BVR_CNT_W-1:0] cnt_nx = cnt_wrap ? {BVR_CNT_W{1'b0}} : cnt_q + 1'b1;
 
+  // The boundary strobe is a flop set in the last cycle of the period, so it
+  // is high exactly while the count is 0. It passes combinationally through
+  // other units, which leaves no time for a compare behind the counter.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cnt_q <= {BVR_CNT_W{1'b0}};
-    else cnt_q <= cnt_nx;
+    if (!rst_n) begin
+      cnt_q    <= {BVR_CNT_W{1'b0}};
+      period_q <= 1'b1;
+    end else begin
+      cnt_q    <= cnt_nx;
+      period_q <= cnt_wrap;
+    end
   end
 
-  assign bvr_dpwm_period_o = (cnt_q == {BVR_CNT_W{1'b0}});
+  assign bvr_dpwm_period_o = period_q;
   assign bvr_dpwm_cnt_o    = cnt_q;
 
   // ---------------------------------------------------------------------------

@@ -222,6 +222,12 @@ module bvr_dpwm_phase #(
   reg mid_d;
   reg [BVR_TICK_W-1:0] cur_ls_on_d;
 
+  // The gate flops drive their pins alone, which keeps the pins of a phase
+  // within one tick of each other. The scheduler reads the gates from the
+  // state instead, which holds HS high exactly in HS_ON and LS in LS_ON.
+  wire hs_on = (state_q == BVR_PH_HS_ON);
+  wire ls_on = (state_q == BVR_PH_LS_ON);
+
   wire [AGE_W-1:0] age_inc = (age_q == AGE_MAX) ? age_q : age_q + 1'b1;
   wire [LS_AGE_W-1:0] ls_age_inc = (ls_age_q == LS_AGE_MAX) ? ls_age_q : ls_age_q + 1'b1;
   wire [HS_IDLE_W-1:0] hs_idle_inc = (hs_idle_q == HS_IDLE_MAX) ? hs_idle_q : hs_idle_q + 1'b1;
@@ -254,8 +260,8 @@ module bvr_dpwm_phase #(
 
   always @* begin
     state_d     = state_q;
-    hs_d        = hs_q;
-    ls_d        = ls_q;
+    hs_d        = hs_on;
+    ls_d        = ls_on;
     fine_hs_d   = fine_hs_q;
     fine_ls_d   = fine_ls_q;
     start_d     = 1'b0;
@@ -287,11 +293,11 @@ module bvr_dpwm_phase #(
       skip_d = 1'b0;
       late_d = 1'b0;
       alive_d = 1'b0;
-      if (hs_q) begin
+      if (hs_on) begin
         hs_d      = 1'b0;
         fine_hs_d = {BVR_FINE_W{1'b0}};
       end
-      if (ls_q) begin
+      if (ls_on) begin
         ls_d      = 1'b0;
         fine_ls_d = {BVR_FINE_W{1'b0}};
       end
@@ -467,7 +473,7 @@ module bvr_dpwm_phase #(
       alive_q   <= alive_d;
 
       // Time since HS last went off
-      if (hs_q && !hs_d) begin
+      if (hs_on && !hs_d) begin
         hs_idle_q     <= {HS_IDLE_W{1'b0}};
         hs_off_fine_q <= fine_hs_d;
       end else begin
