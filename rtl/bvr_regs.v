@@ -156,6 +156,7 @@ module bvr_regs #(
   // Nets between the parts
   // ===========================================================================
   wire                       apb_write;
+  wire                       clear_write;
   wire [               31:0] strobe_mask;
   wire [     GLOBALS*32-1:0] global_shadow;
   wire [     GLOBALS*32-1:0] global_live;
@@ -210,6 +211,7 @@ module bvr_regs #(
       .bvr_pready_o          (bvr_pready_o),
       .bvr_pslverr_o         (bvr_pslverr_o),
       .write_o               (apb_write),
+      .clear_write_o         (clear_write),
       .strobe_mask_o         (strobe_mask),
       .wsel_global_o         (wsel_global),
       .wsel_fe_range_o       (wsel_fe_range),
@@ -319,6 +321,7 @@ module bvr_regs #(
       .pwdata_i              (bvr_pwdata_i),
       .strobe_mask_i         (strobe_mask),
       .write_i               (apb_write),
+      .clear_write_i         (clear_write),
       .wsel_fault_i          (wsel_fault),
       .wsel_irq_status_i     (wsel_irq_status),
       .wsel_irq_enable_i     (wsel_irq_enable),

@@ -23,6 +23,7 @@ module bvr_regs_apb #(
 
     // Write side
     output wire                       write_o,
+    output wire                       clear_write_o,
     output wire [               31:0] strobe_mask_o,
     output wire [        GLOBALS-1:0] wsel_global_o,
     output wire [    FE_CHANNELS-1:0] wsel_fe_range_o,
@@ -159,6 +160,11 @@ module bvr_regs_apb #(
     {8{bvr_pstrb_i[3]}}, {8{bvr_pstrb_i[2]}}, {8{bvr_pstrb_i[1]}}, {8{bvr_pstrb_i[0]}}
   };
   assign write_o = apb_write;
+
+  // The fault and counter clears leave the block in the access cycle, so they
+  // take their own qualifier on the low byte strobe. The write enable above
+  // reaches every register and is too slow behind its buffer tree.
+  assign clear_write_o = apb_access & ready_q & bvr_pwrite_i & bvr_pstrb_i[0];
 
   // LEARN is taken from the optimizer in the access phase rather than the
   // setup phase, because its readback flop lags a LEARN_SEL write by one cycle
