@@ -153,10 +153,12 @@ synth:
 # Each unit of bvr_top is laid out alone in $(OUT)/pnr/<unit>-<build>, from
 # the same config and SDC, and syn/pnr_report.py checks the reports of all.
 # The flow is incremental, so a rerun starts again only where the RTL or the
-# constraints changed.
-PNR_UNITS ?= frontend dpwm protect comp seq pwrest dtopt regs
+# constraints changed. The largest units are started first, and each run
+# writes flow.status, so that the reports of an earlier run never stand in
+# for a run that stopped.
+PNR_UNITS ?= pwrest dtopt dpwm regs protect seq comp frontend sync reset_sync
 PNR_JOBS  ?= 2
-PNR_CORES ?= 2
+PNR_CORES ?= $(shell cores=$$(( $$(nproc) / $(PNR_JOBS) )); echo $$(( cores > 0 ? cores : 1 )))
 PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES)
 
@@ -165,10 +167,11 @@ pnr:
 	@for unit in $(PNR_UNITS); do for build in $(BUILDS); do \
 	  echo "$$unit $$build"; done; done | \
 	xargs -P $(PNR_JOBS) -L 1 sh -c ' \
-	  dir=$(OUT)/pnr/$$0-$$1; mkdir -p $$dir; \
+	  dir=$(OUT)/pnr/$$0-$$1; mkdir -p $$dir; rm -f $$dir/flow.status; \
 	  if (cd $$dir && $(PNR_FLOW) UNIT=$$0 BUILD=$$1 finish) > $$dir/flow.log 2>&1; \
-	  then echo "pnr $$0 $$1: flow done"; \
-	  else echo "pnr $$0 $$1: flow stopped, see $$dir/flow.log"; fi'
+	  then echo done > $$dir/flow.status; echo "pnr $$0 $$1: flow done"; \
+	  else echo stopped > $$dir/flow.status; \
+	    echo "pnr $$0 $$1: flow stopped, see $$dir/flow.log"; fi'
 	@python3 syn/pnr_report.py --out $(OUT)/pnr --units $(PNR_UNITS) --builds $(BUILDS)
 
 # -----------------------------------------------------------------------------

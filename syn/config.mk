@@ -21,6 +21,11 @@ endif
 BVR_RAILS_6p  := 1
 BVR_RAILS_4p2 := 2
 
+# The input synchronizer takes the rail enables, stage faults and
+# shoot-through flags.
+BVR_SYNC_WIDTH_6p  := 13
+BVR_SYNC_WIDTH_4p2 := 14
+
 export PLATFORM             = asap7
 ifeq ($(UNIT),)
 export DESIGN_NAME          = bvr_vrc_$(BUILD)
@@ -28,7 +33,11 @@ export DESIGN_NICKNAME      = bvr_vrc_$(BUILD)
 else
 export DESIGN_NAME          = bvr_$(UNIT)
 export DESIGN_NICKNAME      = bvr_$(UNIT)_$(BUILD)
+ifeq ($(UNIT),sync)
+export VERILOG_TOP_PARAMS   = WIDTH $(BVR_SYNC_WIDTH_$(BUILD))
+else ifneq ($(UNIT),reset_sync)
 export VERILOG_TOP_PARAMS   = RAILS $(BVR_RAILS_$(BUILD))
+endif
 endif
 ifeq ($(UNIT),)
 export VERILOG_FILES        = $(addprefix $(BVR_ROOT)/,$(filter-out +%,$(shell cat $(BVR_FILELIST))))
@@ -64,9 +73,16 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
+# The two synchronizers hold a few dozen flops, so they get a fixed core
+# that the power grid fits.
+ifneq ($(filter $(UNIT),sync reset_sync),)
+export DIE_AREA             = 0 0 20 20
+export CORE_AREA            = 2 2 18 18
+else
 export CORE_UTILIZATION     = 40
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
+endif
 export PLACE_DENSITY        = 0.60
 
 # The units leave over 190 ps of setup slack at synthesis and fill 40 percent

@@ -100,6 +100,8 @@ if {[string match bvr_vrc_* $design]} {
   # The figures below are from the unit syntheses at WC.
   set launch_table {
     bvr_sync_*               400
+    sync                     400
+    rst_sync_n               400
     bvr_regs_pe_win          400
     bvr_regs_pe_settle       400
     bvr_regs_pe_var_init     400
@@ -119,9 +121,10 @@ if {[string match bvr_vrc_* $design]} {
     bvr_regs_fault_clr      1900
   }
 
-  # Early launches. The synchronizer flops and the register block's window
-  # and variance settings are plain flop outputs (under 100 ps at
-  # synthesis). The sequencer's run, all-off, crowbar and phase enables, the
+  # Early launches. The synchronizer flops (bvr_sync_* at their receivers,
+  # sync_o and rst_sync_n in the synchronizer layouts) and the register
+  # block's window and variance settings are plain flop outputs (under 100 ps
+  # at synthesis). The sequencer's run, all-off, crowbar and phase enables, the
   # DPWM period strobe and the optimizer's group abort leave flops through
   # their fanout buffers (340 ps, phase enables 500 ps). They are launched
   # early because each one passes combinationally through another unit.

@@ -104,6 +104,9 @@ def unit_row(folder, unit, build):
     reports = folder / "reports" / "asap7" / name / "base"
     logs = folder / "logs" / "asap7" / name / "base"
 
+    status = read(folder / "flow.status").strip()
+    if status != "done":
+        raise ReportError(f"flow {status or 'status empty'}, see {folder / 'flow.log'}")
     figures = parse_figures(reports / "6_figures.rpt")
     synth_cells = parse_synth_cells(reports / "synth_stat.txt")
     violations = parse_route(logs / "5_2_route.log", reports / "5_route_drc.rpt")
