@@ -185,6 +185,8 @@ module bvr_dpwm_phase #(
   reg ls_q;
   reg [BVR_FINE_W-1:0] fine_hs_q;
   reg [BVR_FINE_W-1:0] fine_ls_q;
+  reg [BVR_FINE_W-1:0] fine_hs_n_q;
+  reg [BVR_FINE_W-1:0] fine_ls_n_q;
   reg start_q;
   reg iph_req_q;
   reg iph_pre_q;
@@ -222,11 +224,15 @@ module bvr_dpwm_phase #(
   reg mid_d;
   reg [BVR_TICK_W-1:0] cur_ls_on_d;
 
-  // The gate flops drive their pins alone, which keeps the pins of a phase
-  // within one tick of each other. The scheduler reads the gates from the
-  // state instead, which holds HS high exactly in HS_ON and LS in LS_ON.
-  wire hs_on = (state_q == BVR_PH_HS_ON);
-  wire ls_on = (state_q == BVR_PH_LS_ON);
+  // The gate and fine-code flops drive their pins alone, which keeps the pins
+  // of a phase within one tick of each other. The scheduler reads the gates
+  // from the state, which holds HS high exactly in HS_ON and LS in LS_ON, and
+  // the fine codes from a copy of its own. The copy is stored inverted,
+  // because synthesis merges flops with the same input.
+  wire                  hs_on        = (state_q == BVR_PH_HS_ON);
+  wire                  ls_on        = (state_q == BVR_PH_LS_ON);
+  wire [BVR_FINE_W-1:0] fine_hs_held = ~fine_hs_n_q;
+  wire [BVR_FINE_W-1:0] fine_ls_held = ~fine_ls_n_q;
 
   wire [AGE_W-1:0] age_inc = (age_q == AGE_MAX) ? age_q : age_q + 1'b1;
   wire [LS_AGE_W-1:0] ls_age_inc = (ls_age_q == LS_AGE_MAX) ? ls_age_q : ls_age_q + 1'b1;
@@ -262,8 +268,8 @@ module bvr_dpwm_phase #(
     state_d     = state_q;
     hs_d        = hs_on;
     ls_d        = ls_on;
-    fine_hs_d   = fine_hs_q;
-    fine_ls_d   = fine_ls_q;
+    fine_hs_d   = fine_hs_held;
+    fine_ls_d   = fine_ls_held;
     start_d     = 1'b0;
     age_d       = age_inc;
     ls_age_d    = ls_age_inc;
@@ -314,7 +320,7 @@ module bvr_dpwm_phase #(
               state_d   = BVR_PH_OFF;
               start_d   = (state_q == BVR_PH_LS_ON);
               ls_d      = 1'b0;
-              fine_ls_d = (state_q == BVR_PH_LS_ON) ? fine_s1 : fine_ls_q;
+              fine_ls_d = (state_q == BVR_PH_LS_ON) ? fine_s1 : fine_ls_held;
             end else if ((state_q == BVR_PH_LS_ON) && (skip_q || oc_cut_i)) begin
               state_d = BVR_PH_LS_ON;
             end else begin
@@ -436,6 +442,8 @@ module bvr_dpwm_phase #(
       ls_q          <= 1'b0;
       fine_hs_q     <= {BVR_FINE_W{1'b0}};
       fine_ls_q     <= {BVR_FINE_W{1'b0}};
+      fine_hs_n_q   <= {BVR_FINE_W{1'b1}};
+      fine_ls_n_q   <= {BVR_FINE_W{1'b1}};
       start_q       <= 1'b0;
       iph_req_q     <= 1'b0;
       iph_pre_q     <= 1'b0;
@@ -460,8 +468,10 @@ module bvr_dpwm_phase #(
       state_q   <= state_d;
       hs_q      <= hs_d;
       ls_q      <= ls_d;
-      fine_hs_q <= fine_hs_d;
-      fine_ls_q <= fine_ls_d;
+      fine_hs_q   <= fine_hs_d;
+      fine_ls_q   <= fine_ls_d;
+      fine_hs_n_q <= ~fine_hs_d;
+      fine_ls_n_q <= ~fine_ls_d;
       start_q   <= start_d;
       pending_q <= pending_d;
       age_q     <= age_d;
