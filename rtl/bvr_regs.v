@@ -157,6 +157,7 @@ module bvr_regs #(
   // ===========================================================================
   wire                       apb_write;
   wire                       clear_write;
+  wire [                7:0] clear_data;
   wire [               31:0] strobe_mask;
   wire [     GLOBALS*32-1:0] global_shadow;
   wire [     GLOBALS*32-1:0] global_live;
@@ -207,11 +208,13 @@ module bvr_regs #(
       .bvr_pwrite_i          (bvr_pwrite_i),
       .bvr_paddr_i           (bvr_paddr_i),
       .bvr_pstrb_i           (bvr_pstrb_i),
+      .pwdata_low_i          (bvr_pwdata_i[7:0]),
       .bvr_prdata_o          (bvr_prdata_o),
       .bvr_pready_o          (bvr_pready_o),
       .bvr_pslverr_o         (bvr_pslverr_o),
       .write_o               (apb_write),
       .clear_write_o         (clear_write),
+      .clear_data_o          (clear_data),
       .strobe_mask_o         (strobe_mask),
       .wsel_global_o         (wsel_global),
       .wsel_fe_range_o       (wsel_fe_range),
@@ -322,6 +325,7 @@ module bvr_regs #(
       .strobe_mask_i         (strobe_mask),
       .write_i               (apb_write),
       .clear_write_i         (clear_write),
+      .clear_data_i          (clear_data),
       .wsel_fault_i          (wsel_fault),
       .wsel_irq_status_i     (wsel_irq_status),
       .wsel_irq_enable_i     (wsel_irq_enable),

@@ -17,6 +17,7 @@ module bvr_regs_apb #(
     input  wire        bvr_pwrite_i,
     input  wire [11:0] bvr_paddr_i,
     input  wire [ 3:0] bvr_pstrb_i,
+    input  wire [ 7:0] pwdata_low_i,
     output wire [31:0] bvr_prdata_o,
     output wire        bvr_pready_o,
     output wire        bvr_pslverr_o,
@@ -24,6 +25,7 @@ module bvr_regs_apb #(
     // Write side
     output wire                       write_o,
     output wire                       clear_write_o,
+    output wire [                7:0] clear_data_o,
     output wire [               31:0] strobe_mask_o,
     output wire [        GLOBALS-1:0] wsel_global_o,
     output wire [    FE_CHANNELS-1:0] wsel_fe_range_o,
@@ -144,6 +146,7 @@ module bvr_regs_apb #(
   reg               learn_read_q;
   reg               error_q;
   reg  [WSEL_W-1:0] wsel_q;
+  reg  [       7:0] clear_data_q;
 
   wire              apb_setup;
   wire              apb_access;
@@ -161,10 +164,12 @@ module bvr_regs_apb #(
   };
   assign write_o = apb_write;
 
-  // The fault and counter clears leave the block in the access cycle, so they
-  // take their own qualifier on the low byte strobe. The write enable above
-  // reaches every register and is too slow behind its buffer tree.
-  assign clear_write_o = apb_access & ready_q & bvr_pwrite_i & bvr_pstrb_i[0];
+  // The fault and counter clears leave the block in the access cycle, so
+  // their data and low strobe are registered in the setup cycle, which APB4
+  // holds stable into the access cycle. Only the access strobe then follows
+  // the pins, apart from the write enable that reaches every register.
+  assign clear_write_o = apb_access & ready_q;
+  assign clear_data_o  = clear_data_q;
 
   // LEARN is taken from the optimizer in the access phase rather than the
   // setup phase, because its readback flop lags a LEARN_SEL write by one cycle
@@ -431,6 +436,7 @@ module bvr_regs_apb #(
       learn_read_q <= 1'b0;
       error_q      <= 1'b0;
       wsel_q       <= {WSEL_W{1'b0}};
+      clear_data_q <= 8'd0;
     end else begin
       ready_q <= 1'b1;
       if (apb_capture) begin
@@ -438,10 +444,12 @@ module bvr_regs_apb #(
         learn_read_q <= hit_learn & ~bvr_pwrite_i;
         error_q      <= ~mapped | (bvr_pwrite_i & hit_read_only);
         wsel_q       <= hit_write & {WSEL_W{bvr_pwrite_i}};
+        clear_data_q <= pwdata_low_i & {8{bvr_pwrite_i & bvr_pstrb_i[0]}};
       end else begin
         learn_read_q <= 1'b0;
         error_q      <= 1'b0;
         wsel_q       <= {WSEL_W{1'b0}};
+        clear_data_q <= 8'd0;
       end
     end
   end

@@ -13,6 +13,7 @@ module bvr_regs_status #(
     input wire [     31:0] strobe_mask_i,
     input wire             write_i,
     input wire             clear_write_i,
+    input wire [      7:0] clear_data_i,
     input wire [RAILS-1:0] wsel_fault_i,
     input wire             wsel_irq_status_i,
     input wire             wsel_irq_enable_i,
@@ -144,12 +145,12 @@ module bvr_regs_status #(
 
   generate
     for (g = 0; g < RAILS; g = g + 1) begin : g_fault_clr
-      assign fault_clr_o[g*8+:8] = {8{clear_write_i & wsel_fault_i[g]}} &
-                                   pwdata_i[7:0] & BVR_MASK_FAULT[7:0];
+      assign fault_clr_o[g*8+:8] = {8{clear_write_i & wsel_fault_i[g]}} & clear_data_i &
+                                   BVR_MASK_FAULT[7:0];
     end
   endgenerate
 
-  assign cnt_clr_o = clear_write_i & wsel_cnt_clear_i & pwdata_i[0];
+  assign cnt_clr_o = clear_write_i & wsel_cnt_clear_i & clear_data_i[0];
 
   // ===========================================================================
   // Status
@@ -205,8 +206,7 @@ module bvr_regs_status #(
                             ({27'd0, bvr_pe_groups_i} << BVR_PE_GROUPS_LSB) |
                             ({31'd0, pair_flag_q} << BVR_PE_PAIR_FLAG);
 
-  // Only the low byte of the write data and the strobes of the interrupt bits
-  // are read here
-  wire unused_data = ^{pwdata_i[31:8], strobe_mask_i[31:BVR_IRQ_W]};
+  // Only the interrupt bits of the write data and strobes are read here
+  wire unused_data = ^{pwdata_i[31:BVR_IRQ_W], strobe_mask_i[31:BVR_IRQ_W]};
 
 endmodule
