@@ -1462,10 +1462,12 @@ rerun.
 -----------
 
 The register block is an APB4 slave with zero wait states in normal running.
-The address is decoded and read data is taken in the setup cycle. ``PREADY`` is
-low while the block is in reset, including the cycles in which the reset
-synchronizer still holds the internal reset after ``rst_n`` is released, and it
-goes high in the cycle after the internal reset releases. The read data reloads
+The address is decoded and read data is taken in the setup cycle. So are the
+write data and strobes of ``FAULT0``, ``FAULT1`` and ``CNT_CLEAR``, which APB4
+holds stable into the access cycle. ``PREADY`` is low while the block is in
+reset, including the cycles in which the reset synchronizer still holds the
+internal reset after ``rst_n`` is released, and it goes high in the cycle after
+the internal reset releases. The read data reloads
 on every access cycle with ``PREADY`` low, so a transfer held across the release
 completes one cycle later with reset data. An access to an unmapped or
 misaligned address or a write to a read-only register completes with
