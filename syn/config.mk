@@ -93,6 +93,15 @@ export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
+# The DPWM and the register block drive unit outputs whose budgets leave
+# them under 50 ps after global route (the gate pins' pin-to-pin checks, the
+# latch strobes, the clear pulses and the window settings), and detailed
+# routing has cost such paths up to 30 ps. Their timing repair therefore
+# works to 50 ps of slack.
+ifneq ($(filter $(UNIT),dpwm regs),)
+export SETUP_SLACK_MARGIN     = 50
+endif
+
 export NUM_CORES           ?= 4
 
 # -----------------------------------------------------------------------------
