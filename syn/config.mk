@@ -85,9 +85,9 @@ export CORE_MARGIN          = 2
 endif
 export PLACE_DENSITY        = 0.60
 
-# The units leave over 190 ps of setup slack at synthesis and fill 40 percent
-# of their core, so placement is neither timing nor routability driven, which
-# shortens their runs.
+# The units fill 40 percent of their core, and their tightest paths are short
+# in the RTL (flop to port, or a few gates from port to port), so placement
+# is neither timing nor routability driven, which shortens their runs.
 ifneq ($(UNIT),)
 export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
