@@ -101,7 +101,7 @@ if {[string match bvr_vrc_* $design]} {
   set launch_table {
     bvr_sync_*               400
     sync                     400
-    rst_sync_n               400
+    rst_sync_n               300
     bvr_regs_pe_win          400
     bvr_regs_pe_settle       400
     bvr_regs_pe_var_init     400
@@ -124,17 +124,20 @@ if {[string match bvr_vrc_* $design]} {
   # Early launches. The synchronizer flops (bvr_sync_* at their receivers,
   # sync_o and rst_sync_n in the synchronizer layouts) and the register
   # block's window and variance settings are plain flop outputs (under 100 ps
-  # at synthesis). The sequencer's run, all-off, crowbar and phase enables, the
-  # DPWM period strobe and the optimizer's group abort leave flops through
-  # their fanout buffers (340 ps, phase enables 500 ps). They are launched
-  # early because each one passes combinationally through another unit.
+  # at synthesis). The synchronized reset is launched by 300 ps, so that 100
+  # ps of the receivers' 400 ps is left for the top level's buffer tree. The
+  # sequencer's run, all-off, crowbar and phase enables and the optimizer's
+  # group abort leave flops through their fanout buffers (340 ps, phase
+  # enables 500 ps), and the DPWM period strobe leaves a flop of its own. They
+  # are launched early because each one passes combinationally through
+  # another unit.
   #
   # Late launches, for outputs with a combinational path from an input:
   #   bvr_regs_dt_wr, bvr_regs_floor_wr  the period strobe, 245 ps in bvr_regs
   #   bvr_pe_apply_a, bvr_pe_apply_b     the window length, 515 ps in bvr_pwrest
   #   bvr_dpwm_latch                     the phase enables, 335 ps in bvr_dpwm
   #   bvr_pe_win_start                   the window length, 740 ps in bvr_pwrest
-  #   bvr_regs_cnt_clr, fault_clr        APB pins at 1250 ps, 300 ps in bvr_regs
+  #   bvr_regs_cnt_clr, fault_clr        APB pins at 1250 ps, 120 ps in bvr_regs
   # Their receivers need at most 1465 ps behind the apply strobes (bvr_dtopt)
   # and 805 ps behind the counter clear (bvr_protect).
 

@@ -111,7 +111,7 @@ written under `build/`.
 | `ci`      | Runs `lint`, `elab`, `test`, `mutants`, `coverage` and `formal` in that order and stops at the first failure. The mutant baseline is taken from the passes of `test`. | yes |
 | `long`    | Runs the 1.5 s convergence runs, further seeds and the disturbance runs of `dv/tests/long/list.txt`. An empty list fails. A 1.5 s run takes about 100 minutes on a quiet machine. | no |
 | `synth`   | Synthesizes both builds on ASAP7 with the OpenROAD flow from `syn/config.mk` and `syn/constraints.sdc`, times the netlist with OpenSTA at the slow corner (`syn/sta.tcl`) and prints one verdict line per build. Fails on a missing figure, an unconstrained port, negative slack, or a phase whose gate and fine-code pins spread one tick (97.66 ps) or more. | no |
-| `pnr`     | Lays out every unit of `bvr_top` alone, in both builds, with the OpenROAD flow from the same `syn/config.mk` and `syn/constraints.sdc` (`UNIT` selects the module), then `syn/pnr_report.py` reads the reports of every layout. Fails on a missing report or line, an unparsed or repeated line, negative setup or hold slack at WC or BC, a router DRC violation, an unrouted net, or a `bvr_dpwm` phase whose pins spread one tick or more at WC or BC. | no |
+| `pnr`     | Lays out every unit of `bvr_top` alone, the eight units and the two synchronizers, in both builds, with the OpenROAD flow from the same `syn/config.mk` and `syn/constraints.sdc` (`UNIT` selects the module), then `syn/pnr_report.py` reads the reports of every layout. Fails on a flow that stopped, a missing report or line, an unparsed or repeated line, negative setup or hold slack at WC or BC, a router DRC violation, an unrouted net, or a `bvr_dpwm` phase whose pins spread one tick or more at WC or BC. | no |
 | `gls`     | Takes the netlists of `make synth`, runs `gls_regulate` on each in Verilator against the plant, and starts each from X in Icarus with the ASAP7 cell models to check that every output is known after reset. | no |
 | `clean`   | Removes `build/`. | no |
 
@@ -126,8 +126,8 @@ The variables below can be set on the make command line.
 | `LONG_TIMEOUT`    | 14400   | Wall-clock limit of one long run in seconds |
 | `MUTANT_BASELINE` | empty   | Results file of an earlier `make test` whose passes stand as the mutant baseline |
 | `SYNTH_CORES`     | 4       | Cores given to the OpenROAD flow in `make synth` |
-| `PNR_UNITS`       | all     | Units laid out by `make pnr` |
-| `PNR_JOBS`, `PNR_CORES` | 2, 2 | Layouts run at once, and cores given to each |
+| `PNR_UNITS`       | all     | Units laid out by `make pnr`, largest first |
+| `PNR_JOBS`, `PNR_CORES` | 2, `nproc` / `PNR_JOBS` | Layouts run at once, and cores given to each |
 
 ### 5.2 Tests
 
