@@ -21,6 +21,11 @@ endif
 BVR_RAILS_6p  := 1
 BVR_RAILS_4p2 := 2
 
+# The input synchronizer takes the rail enables, stage faults and
+# shoot-through flags.
+BVR_SYNC_WIDTH_6p  := 13
+BVR_SYNC_WIDTH_4p2 := 14
+
 export PLATFORM             = asap7
 ifeq ($(UNIT),)
 export DESIGN_NAME          = bvr_vrc_$(BUILD)
@@ -28,7 +33,11 @@ export DESIGN_NICKNAME      = bvr_vrc_$(BUILD)
 else
 export DESIGN_NAME          = bvr_$(UNIT)
 export DESIGN_NICKNAME      = bvr_$(UNIT)_$(BUILD)
+ifeq ($(UNIT),sync)
+export VERILOG_TOP_PARAMS   = WIDTH $(BVR_SYNC_WIDTH_$(BUILD))
+else ifneq ($(UNIT),reset_sync)
 export VERILOG_TOP_PARAMS   = RAILS $(BVR_RAILS_$(BUILD))
+endif
 endif
 ifeq ($(UNIT),)
 export VERILOG_FILES        = $(addprefix $(BVR_ROOT)/,$(filter-out +%,$(shell cat $(BVR_FILELIST))))
@@ -64,17 +73,33 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
+# The two synchronizers hold a few dozen flops, so they get a fixed core
+# that the power grid fits.
+ifneq ($(filter $(UNIT),sync reset_sync),)
+export DIE_AREA             = 0 0 20 20
+export CORE_AREA            = 2 2 18 18
+else
 export CORE_UTILIZATION     = 40
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
+endif
 export PLACE_DENSITY        = 0.60
 
-# The units leave over 190 ps of setup slack at synthesis and fill 40 percent
-# of their core, so placement is neither timing nor routability driven, which
-# shortens their runs.
+# The units fill 40 percent of their core, and their tightest paths are short
+# in the RTL (flop to port, or a few gates from port to port), so placement
+# is neither timing nor routability driven, which shortens their runs.
 ifneq ($(UNIT),)
 export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
+endif
+
+# The DPWM and the register block drive unit outputs whose budgets leave
+# them under 50 ps after global route (the gate pins' pin-to-pin checks, the
+# latch strobes, the clear pulses and the window settings), and detailed
+# routing has cost such paths up to 30 ps. Their timing repair therefore
+# works to 50 ps of slack.
+ifneq ($(filter $(UNIT),dpwm regs),)
+export SETUP_SLACK_MARGIN     = 50
 endif
 
 export NUM_CORES           ?= 4
