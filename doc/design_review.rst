@@ -402,7 +402,9 @@ is covered as listed in the table that follows.
        pin group per phase, and a spread budget under one tick at WC and BC
        (Interface Specification, section 2.2), reported per phase by
        ``make synth`` and ``make pnr``. The pin groups are needed, because a
-       six-phase DPWM layout without them spread 98.9 ps at WC.
+       six-phase DPWM layout without them spread 98.9 ps at WC. Every gate
+       and fine-code flop drives its pin alone, because a gate flop that
+       also fed the edge scheduler spread 95.3 ps at WC.
      - ``make synth`` of both builds, with an ideal clock, and ``make pnr``
        of ``bvr_dpwm`` in both builds, each failing on a phase that spreads
        one tick or more

@@ -333,19 +333,20 @@ flow flattens each build, so its report gives no breakdown by unit. The worst
 setup slack is that of the 85 ps pin-to-pin checks that keep each phase's
 gate and fine-code pins inside the one-tick budget of the Interface
 Specification, section 2.2. The worst register-to-register path keeps
-1,231.6 ps (six-phase) and 1,132.3 ps (4+2), and the worst path from an input
-908.5 ps and 907.1 ps. The pin spread is the widest of the six phases,
+1,158.6 ps (six-phase) and 1,236.8 ps (4+2), and the worst path from an input
+992.4 ps and 989.7 ps. The pin spread is the widest of the six phases,
 without a clock tree or wires.
 
 | Build | Cells | Flops | Area | Worst setup slack | Total negative slack | Pin spread |
 |---|---|---|---|---|---|---|
-| `bvr_vrc_6p` | 91,550 | 11,159 | 12,409 um2 | +28.6 ps | 0 ps | 56.4 ps |
-| `bvr_vrc_4p2` | 102,303 | 12,729 | 13,958 um2 | +31.9 ps | 0 ps | 53.1 ps |
+| `bvr_vrc_6p` | 90,364 | 11,227 | 12,347 um2 | +56.5 ps | 0 ps | 28.5 ps |
+| `bvr_vrc_4p2` | 102,877 | 12,797 | 14,028 um2 | +56.5 ps | 0 ps | 28.5 ps |
 
 `python3 syn/breakdown.py 6p` (or `4p2`) gives the breakdown by unit below,
 measured before the present form of the DPWM's error and pre-start
-requests, the estimator's abort and group-begin handling, and the sharing
-loop and overcurrent cut of `bvr_protect`. It runs Yosys with the flow's
+requests, the estimator's abort and group-begin handling, the sharing
+loop and overcurrent cut of `bvr_protect`, and the pin flops of the DPWM and
+the clear pulses of the register block. It runs Yosys with the flow's
 synthesis steps and the ASAP7 slow-corner liberty but keeps the hierarchy, so
 nothing is shared or removed across unit boundaries and its totals (about 106,000 and 122,000
 cells) sit above those of `make synth`. It takes 10 to 25 minutes per build
@@ -371,40 +372,57 @@ inverter sits beside every flop, because the ASAP7 flop with asynchronous
 reset has only an inverted output, and buffers add about 7,000 cells.
 
 Both builds are above 40,000 cells, so `make pnr` lays the design out unit by
-unit. The table below gives the routed figures of the layouts that `make pnr`
-has finished on the present RTL and constraints of each unit (slack in ps).
-In a unit layout, every output that `bvr_top` passes to a pin of the chip
-carries the pin load. The `bvr_comp` layout was run before the constraints
-gained the pin loads, the gate-pin window and the pin groups, which set
-nothing for a unit without chip pins.
+unit: the eight units of `bvr_top` and its two synchronizers, each alone and
+in both builds, from the same `syn/config.mk` and `syn/constraints.sdc`.
+`bvr_top` holds no other logic. A unit's ports carry the budgets of the
+constraints file, and every output that `bvr_top` passes to a pin of the chip
+carries the pin load. The two synchronizers get a fixed 20 um die, which the
+power grid needs. The timing repair of `bvr_dpwm` and `bvr_regs` works to
+50 ps of setup slack, because their tightest port paths lost up to 30 ps in
+detailed routing. The table below gives the routed figures of the present
+design on the 8-core machine (slack in ps). Plain `make pnr` from a clean
+clone laid out `bvr_pwrest`, `bvr_dtopt`, `bvr_dpwm`, `bvr_regs` and
+`bvr_protect` in 3 hours 40 minutes, while synthesis, the gate-level checks,
+CI and the run below shared the machine. The other units were laid out by
+`make pnr PNR_UNITS="frontend comp seq"` (68 minutes) and
+`make pnr PNR_UNITS="sync reset_sync"` from clean clones of the same commit,
+beside it, and the plain run was stopped once they had passed. Each report
+passes, and the figures that this design shares with earlier runs repeat
+them to the digit.
 
 | Unit | Build | Routed cells | Flops | Area | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Routed nets | Verdict |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| `bvr_pwrest` | 6p | 29,783 | 2,917 | 3,930 um2 | +21.4 | +196.1 | +66.3 | +33.4 | 0 | 32,347 of 32,347 | pass |
+| `bvr_pwrest` | 4p2 | 33,614 | 3,189 | 4,396 um2 | +38.4 | +207.3 | +67.3 | +29.3 | 0 | 36,311 of 36,311 | pass |
+| `bvr_dtopt` | 6p | 21,064 | 1,750 | 2,615 um2 | +46.6 | +428.7 | +36.1 | +27.5 | 0 | 23,170 of 23,170 | pass |
+| `bvr_dtopt` | 4p2 | 22,682 | 1,918 | 2,833 um2 | +45.2 | +436.6 | +40.0 | +28.1 | 0 | 25,072 of 25,072 | pass |
+| `bvr_dpwm` | 6p | 13,999 | 1,810 | 1,968 um2 | +50.2 | +68.7 | +25.0 | +22.8 | 0 | 16,025 of 16,025 | pass |
+| `bvr_dpwm` | 4p2 | 14,101 | 1,788 | 1,965 um2 | +39.1 | +66.1 | +23.1 | +22.6 | 0 | 16,125 of 16,125 | pass |
+| `bvr_regs` | 6p | 13,379 | 2,095 | 1,807 um2 | +65.8 | +227.8 | +24.2 | +25.4 | 0 | 16,428 of 16,428 | pass |
+| `bvr_regs` | 4p2 | 16,697 | 2,634 | 2,256 um2 | +54.2 | +221.2 | +25.0 | +25.9 | 0 | 20,322 of 20,322 | pass |
+| `bvr_protect` | 6p | 12,174 | 999 | 1,538 um2 | +424.2 | +784.1 | +24.9 | +36.0 | 0 | 13,029 of 13,029 | pass |
+| `bvr_protect` | 4p2 | 12,809 | 1,024 | 1,609 um2 | +510.9 | +800.7 | +25.0 | +34.3 | 0 | 13,703 of 13,703 | pass |
 | `bvr_seq` | 6p | 4,875 | 302 | 591 um2 | +42.3 | +342.2 | +13.3 | +30.3 | 0 | 5,312 of 5,312 | pass |
 | `bvr_seq` | 4p2 | 8,633 | 536 | 1,063 um2 | +33.5 | +329.9 | +18.4 | +32.2 | 0 | 9,411 of 9,411 | pass |
 | `bvr_comp` | 6p | 6,913 | 489 | 860 um2 | +550.5 | +859.4 | +10.6 | +30.0 | 0 | 7,317 of 7,317 | pass |
-| `bvr_pwrest` | 6p | 29,783 | 2,917 | 3,930 um2 | +21.4 | +196.1 | +66.3 | +33.4 | 0 | 32,347 of 32,347 | pass |
-| `bvr_pwrest` | 4p2 | 33,614 | 3,189 | 4,396 um2 | +38.4 | +207.3 | +67.3 | +29.3 | 0 | 36,311 of 36,311 | pass |
-| `bvr_protect` | 6p | 12,174 | 999 | 1,539 um2 | +424.2 | +784.1 | +24.9 | +36.0 | 0 | 13,029 of 13,029 | pass |
-| `bvr_protect` | 4p2 | 12,809 | 1,024 | 1,609 um2 | +510.9 | +800.7 | +25.0 | +34.3 | 0 | 13,703 of 13,703 | pass |
-| `bvr_dpwm` | 6p | 13,707 | 1,749 | 1,914 um2 | -1.2 | +50.1 | +20.0 | +22.2 | 0 | 15,674 of 15,674 | fail, setup WC |
-| `bvr_dpwm` | 4p2 | 13,366 | 1,727 | 1,874 um2 | +0.9 | +52.0 | +25.9 | +26.6 | 0 | 15,333 of 15,333 | pass |
+| `bvr_comp` | 4p2 | 8,918 | 761 | 1,124 um2 | +353.8 | +845.0 | +12.1 | +25.8 | 0 | 9,717 of 9,717 | pass |
+| `bvr_frontend` | 6p | 7,190 | 872 | 935 um2 | +271.4 | +313.8 | +21.2 | +21.4 | 0 | 8,498 of 8,498 | pass |
+| `bvr_frontend` | 4p2 | 8,097 | 967 | 1,050 um2 | +257.6 | +307.2 | +20.0 | +22.7 | 0 | 9,530 of 9,530 | pass |
+| `bvr_sync` | 6p | 96 | 26 | 15.1 um2 | +173.8 | +295.0 | +19.6 | +16.2 | 0 | 136 of 136 | pass |
+| `bvr_sync` | 4p2 | 102 | 28 | 16.1 um2 | +180.3 | +296.6 | +24.3 | +15.6 | 0 | 146 of 146 | pass |
+| `bvr_reset_sync` | 6p | 9 | 2 | 1.4 um2 | +101.4 | +205.6 | +7.3 | +10.1 | 0 | 14 of 14 | pass |
+| `bvr_reset_sync` | 4p2 | 9 | 2 | 1.4 um2 | +101.4 | +205.6 | +7.3 | +10.1 | 0 | 14 of 14 | pass |
 
 The table below gives the worst arrival spread of each phase's gate and
 fine-code pins in the two `bvr_dpwm` layouts, in ps, against the one-tick
-budget of 97.66 ps. The worst setup slack at WC of both layouts is that of
-the pin-to-pin checks, and the six-phase layout misses one of them by 1.2 ps
-although every phase stays under one tick.
+budget of 97.66 ps.
 
 | Build | Corner | Phase 0 | Phase 1 | Phase 2 | Phase 3 | Phase 4 | Phase 5 |
 |---|---|---|---|---|---|---|---|
-| 6p | WC | 95.3 | 90.5 | 83.4 | 88.4 | 87.1 | 81.2 |
-| 6p | BC | 41.2 | 38.3 | 34.8 | 35.7 | 36.6 | 32.3 |
-| 4p2 | WC | 82.7 | 66.1 | 91.6 | 91.5 | 79.8 | 72.5 |
-| 4p2 | BC | 35.7 | 28.1 | 37.1 | 37.3 | 36.2 | 29.4 |
-
-The other 7 layouts have no figures on the present RTL. `bvr_frontend` in
-both builds passed on an earlier RTL and is not counted.
+| 6p | WC | 41.8 | 44.9 | 43.1 | 39.1 | 38.9 | 40.3 |
+| 6p | BC | 18.1 | 20.0 | 18.7 | 19.1 | 17.1 | 17.0 |
+| 4p2 | WC | 53.2 | 40.9 | 44.4 | 48.5 | 43.0 | 45.7 |
+| 4p2 | BC | 21.0 | 18.8 | 19.5 | 23.3 | 20.5 | 20.1 |
 
 ### 6.5 Gate-level checks
 
@@ -418,17 +436,19 @@ The figures below were measured by `make gls` on the netlists of
 
 ### 6.6 Coverage, proofs and mutants
 
-The figures below come from one run of `.ci/run` from a clean clone with an
-empty HOME on this 8-core machine (`JOBS` 8), with nothing else running.
-It passed in 1,011 s: `lint` 3 s, `elab` 3 s, `make test` 823 s (307 tests,
-302 passed and the five listed known failures matched their entries),
-`make mutants` 138 s, `make coverage` 2 s and `make formal` 37 s.
+The figures below come from one run of `.ci/run` from a clean clone of the
+present design with an empty HOME on this 8-core machine (`JOBS` 8), while
+`make synth`, `make gls` and two layouts shared the machine. It passed in
+3,611 s: `lint` 5 s, `elab` 6 s, `make test` 1,770 s (307 tests, 302 passed
+and the five listed known failures matched their entries), `make mutants`
+1,413 s, `make coverage` 19 s and `make formal` 389 s. An earlier design, on
+the machine alone, passed in 1,011 s.
 
 | Check | Figure | Target |
 |---|---|---|
-| Line coverage of the RTL, total | 99.5% (2,469 of 2,481) | 90% |
-| Branch coverage of the RTL, total | 99.2% (2,984 of 3,009) | 90% |
-| Lowest unit, lines and branches | dpwm 97.2% and 97.3% | 90% in every unit |
+| Line coverage of the RTL, total | 99.5% (2,480 of 2,492) | 90% |
+| Branch coverage of the RTL, total | 99.2% (2,995 of 3,020) | 90% |
+| Lowest unit, lines and branches | dpwm 97.2% and 97.4% | 90% in every unit |
 | Cover points of the verification plan | 106 of 106 hit | every point |
 | Exclusions | none | each with its reason |
 | Proofs | 31 of 31 pass, all unbounded by induction | none undecided |
@@ -534,14 +554,10 @@ Other open points:
   0.668 V in soft start, which runs at one eighth of the error gain.
 - The frozen-converter check keeps its averaged duty movement and holds for
   12 samples, because the plain form false-trips on the reset banks.
-- Layouts: `make pnr` has laid out 9 of the 16 unit layouts on the present
-  RTL (`bvr_seq`, `bvr_protect`, `bvr_dpwm` and `bvr_pwrest` in both builds,
-  `bvr_comp` six-phase, section 6.4). All pass except the six-phase
-  `bvr_dpwm`, which misses a pin-to-pin check by 1.2 ps at WC (worst spread
-  95.3 ps on phase 0, under the one-tick budget), so `make pnr` fails on it.
-  The other 7 have not been run on the present RTL. A `bvr_pwrest` layout takes about two hours here while other
-  work shares the machine, and routing `bvr_regs` had not converged after
-  half an hour.
+- No layout joins the units. The wires of `bvr_top` between them are covered
+  only by the budgets of the constraints file (75 ps per signal, and 100 ps
+  for the buffer tree of the synchronized reset), which no layout measures.
+  The thinnest unit margin is +21.4 ps at WC in the six-phase `bvr_pwrest`.
 - The cell count of `make synth` is far above the planning estimate of
   30,000 to 40,000, for the reasons given with the breakdown by unit in
   section 6.4. Merging the estimator's staging copies (about 80 flops) and
@@ -568,22 +584,11 @@ Other open points:
   `SHED` and commit (`4p2 race_vset_b`, `race_shed_b`, `race_commit_b`), not
   rail A's.
 - CI meets its half-hour aim only when it has the machine to itself
-  (1,011 s, section 6.6). With two layouts sharing the 8 cores it has taken
-  about 55 minutes. The four longest runs (`6p opt_conv_20a` 736 s,
+  (1,011 s on an earlier design). With two layouts, synthesis and the
+  gate-level checks sharing the 8 cores it took about 60 minutes on the
+  present design (section 6.6). The four longest runs (`6p opt_conv_20a` 736 s,
   `4p2 opt_rail_b_off` 638 s, `opt_rail_b_fault` 631 s, `6p opt_conv_60a`
   526 s) set its path.
-- The gate-pin spread holds with little margin. Each gate pin leaves its
-  flop through a fanout buffer and an inverter, because the gate flops also
-  feed the edge scheduler and the ASAP7 flop with asynchronous reset has only
-  an inverted output, so before layout the gate pins switch about 106 ps
-  after their fine codes. The layout's timing repair pulls them within the
-  85 ps pin-to-pin checks with +0.9 ps to spare at WC in the 4+2 DPWM
-  layout, and misses them by 1.2 ps in the six-phase one (section 6.4).
-  Only the setup form of these checks can be used, so the repair can speed up
-  a late pin but never delay an early one. A flop per gate pin that drives
-  only the pin would remove the gap and is not built. The 5 fF load also
-  applies to the APB pins of `bvr_regs`, whose layout has not been run with
-  it.
-- Release 1.0 is not declared. The layouts, `make long` on the present
-  design, the blocked restart after a deep-ring clear and the other failures
-  above stand in its way.
+- Release 1.0 is not declared. `make long` on the present design, the
+  blocked restart after a deep-ring clear and the other failures above stand
+  in its way.
