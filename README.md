@@ -586,9 +586,9 @@ Other open points:
 - CI meets its half-hour aim only when it has the machine to itself
   (1,011 s on an earlier design). With two layouts, synthesis and the
   gate-level checks sharing the 8 cores it took about 60 minutes on the
-  present design (section 6.6). The four longest runs (`6p opt_conv_20a` 736 s,
-  `4p2 opt_rail_b_off` 638 s, `opt_rail_b_fault` 631 s, `6p opt_conv_60a`
-  526 s) set its path.
+  present design (section 6.6). In that earlier run on the machine alone,
+  the four longest tests (`6p opt_conv_20a` 736 s, `4p2 opt_rail_b_off`
+  638 s, `opt_rail_b_fault` 631 s, `6p opt_conv_60a` 526 s) set its path.
 - Release 1.0 is not declared. `make long` on the present design, the
   blocked restart after a deep-ring clear and the other failures above stand
   in its way.
