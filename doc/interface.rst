@@ -396,9 +396,10 @@ enters the history, which is the anti-windup. The rail's duty command is
 ``u[n] >> 8``. The error is output minus set point, so a positive error reduces
 the duty. Software must keep ``UMIN <= UMAX``.
 
-While a rail is not running, its history is held at zero and its duty command
-is zero, and samples of that rail still in the pipeline are dropped. A rail
-that starts with a preset begins from the history of section 6.4.
+While a rail is not running, its history is held at zero and its duty command is
+zero from the second cycle in which it is not running, and samples of that rail
+still in the pipeline are dropped. A rail that starts with a preset begins from
+the history of section 6.4.
 
 6.2 Timing
 ----------
@@ -503,8 +504,8 @@ in signed ticks, with the integral held within ``+-(TRIM_LIMIT << SHARE_SHIFT)``
 and ``TRIM_LIMIT`` at most 511. The proportional term damps the loop, because
 the phase current already integrates its trim. The trims of a rail sum to about
 zero. A phase that stops switching, or a rail that is not running, has its
-integral and trim cleared. New trims are visible 7 cycles after the period
-boundary.
+integral and trim cleared one cycle later. New trims are visible 7 cycles after
+the period boundary.
 
 The rail current (``IRAIL``) is the sum of the latest filtered mid-pulse samples
 of the rail's switching phases, in 100 mA, updated 3 cycles after each period
@@ -614,10 +615,12 @@ it goes live. In REGULATE the code follows later changes of ``TARGET`` at the
 same slew. A written ``TARGET`` goes live at a period boundary (section 12), and
 the sequencer acts on it at the following boundary, so the code takes its first
 step ``320 x SLEW + 1`` cycles after the value went live, and later steps
-``SLEW`` periods apart. Disabling a rail returns it to OFF with a zero duty
-command, so a cycle latched after that has a high-side pulse of Dmin. Its
-phases run the cycles that they latch before the next boundary, at which ``N``
-becomes 0, and then stop at their next starts as shed phases do (section 3).
+``SLEW`` periods apart. Disabling a rail returns it to OFF in the cycle after
+the disable is seen. A cycle latched in that first cycle of OFF runs with the
+last duty command and trim, and one latched later has a high-side pulse of Dmin.
+Its phases run the cycles that they latch before the next boundary, at which
+``N`` becomes 0, and then stop at their next starts as shed phases do
+(section 3).
 
 8.2 Set point while stopped
 ---------------------------

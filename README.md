@@ -521,12 +521,6 @@ Other open points:
   The Interface Specification, section 11.1, does not say which phases are
   the switching ones at that instant. Shown by a probe run, not in the test
   lists, and not changed.
-- A rail's duty command falls to zero one cycle after the rail leaves
-  SOFT_START or REGULATE, because the compensator clears its registered output
-  on the rail's running flag. A phase that latches in the first cycle of OFF
-  or FAULT therefore takes the last duty and trim, where the Interface
-  Specification, sections 6.1 and 8.1, gives a zero command in OFF. Found by
-  reading the compensator and sequencer, not by a test.
 - With every error sample at 0 the compensator's output can fall by one tick
   every few tens of periods, because the history shift rounds toward minus
   infinity. `share_added_phase` and `share_added_phase_a` therefore commit a
